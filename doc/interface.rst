@@ -1,0 +1,629 @@
+=====================================
+Montbretia-LBIST interface datasheet
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Montbretia-LBIST is an at-speed logic BIST controller inside an IEEE 1500
+wrapper. One instance sits beside each core. A pseudo-random pattern
+generator (PRPG) loads the core's scan chains through a phase shifter, a
+launch-on-capture pair of functional-clock pulses tests the core, and the
+unloaded responses are X-masked, compacted onto 32 lines and folded into a
+32-bit multiple-input signature register (MISR). At the end of every pattern
+window the MISR is compared on chip with a stored signature. Software or a
+tester starts a run through APB or through the 1500 register access and
+reads the verdict.
+
+All behaviour in this document is seen at the ports of ``mlb_top``. A value
+given here is the one that tests check.
+
+Parameters and build options
+============================
+
+The top level takes the parameters below. The three build options are
+independent of each other.
+
+=================  ==========================================  ==========
+Parameter          Range                                       Default
+=================  ==========================================  ==========
+NUM_CHAINS         8 to 64, a multiple of 8                    32
+MAX_CHAIN_LENGTH   2 to 1,024                                  1,024
+NUM_FUNC_IN        1 to 256 (at least 8 with PAR_PORT_EN)      32
+NUM_FUNC_OUT       1 to 256 (at least 8 with PAR_PORT_EN)      32
+SAFE_IN            one bit per input cell                      all zero
+SAFE_OUT           one bit per output cell                     all zero
+PAR_PORT_EN        0 or 1, parallel WBR configuration          1
+WINDOW_SIG_EN      0 or 1, 16-entry window signature ring      1
+EDT_EN             0 or 1, production-scan decompressor        1
+=================  ==========================================  ==========
+
+With PAR_PORT_EN the sum NUM_FUNC_IN + NUM_FUNC_OUT must be a multiple of 8.
+A build option that is off removes its logic. Its outputs are driven low and
+its inputs are ignored. WPI and WPO are present in every build.
+
+Ports
+=====
+
+The ports of ``mlb_top`` are listed below. Directions are seen from the
+controller.
+
+==================  =====  ============  ===========================================
+Port                Dir    Width         Function
+==================  =====  ============  ===========================================
+clk                 in     1             functional and capture clock, also PCLK
+rst_n               in     1             clk-domain reset, active low, also PRESETn
+WRCK                in     1             1500 wrapper clock, asynchronous to clk
+WRSTN               in     1             1500 wrapper reset, active low
+SelectWIR           in     1             selects the WIR
+ShiftWR             in     1             shift the selected register
+CaptureWR           in     1             capture into the selected register
+UpdateWR            in     1             update from the selected register
+WSI                 in     1             serial data in
+WSO                 out    1             serial data out
+WPI                 in     8             parallel data in
+WPO                 out    8             parallel data out
+PSEL                in     1             APB select
+PENABLE             in     1             APB enable
+PWRITE              in     1             APB write
+PADDR               in     8             APB byte address
+PWDATA              in     32            APB write data
+PSTRB               in     4             APB write strobes
+PPROT               in     3             APB protection, ignored
+PREADY              out    1             APB ready
+PRDATA              out    32            APB read data
+PSLVERR             out    1             APB error
+irq                 out    1             interrupt, level, active high
+quiesce_req         out    1             asks the core to stop functional traffic
+quiesce_ack         in     1             core has stopped, asynchronous
+core_reset_req      out    1             asks the SoC to hold the core in reset
+core_reset_ack      in     1             core is in reset, asynchronous
+core_clk            out    1             gated clk to the core
+core_scan_en        out    1             scan enable to the core
+core_scan_in        out    NUM_CHAINS    scan chain heads
+core_scan_out       in     NUM_CHAINS    scan chain tails
+soc_func_in         in     NUM_FUNC_IN   functional inputs from the SoC
+core_func_in        out    NUM_FUNC_IN   functional inputs to the core
+core_func_out       in     NUM_FUNC_OUT  functional outputs from the core
+soc_func_out        out    NUM_FUNC_OUT  functional outputs to the SoC
+lbist_pass          out    1             last run passed
+lbist_fail          out    1             last run failed
+==================  =====  ============  ===========================================
+
+Clocks and resets
+=================
+
+Clock domains
+-------------
+
+``clk`` runs at 320 MHz in the reference flow. ``core_clk`` is ``clk``
+through an integrated clock gate and belongs to the same domain. A
+``core_clk`` pulse at a clk edge means that ``core_clk`` rises together with
+that edge. ``WRCK`` runs at up to 50 MHz and is asynchronous to ``clk``. It
+may stop at any time, and it may never have run since power-up.
+
+The WRCK-domain inputs are sampled at the rising edge of WRCK. WSO changes
+after a rising edge of WRCK and holds until the next one.
+
+Reset of one domain
+-------------------
+
+``rst_n`` is synchronized to clk inside the block and takes effect two clk
+cycles after it changes. ``WRSTN`` is synchronous to WRCK, and in addition
+it clears the wrapper mode and the register-access request without any WRCK
+edge. WRSTN must be low at power-up.
+
+The table gives the effect of each reset alone.
+
+==========  ====================================================================
+Reset       Effect
+==========  ====================================================================
+rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
+            is high, because both have reset value one. core_clk runs free,
+            core_scan_en is low, quiesce_req, lbist_pass, lbist_fail and irq
+            are low, and every register takes its reset value. PREADY is low
+            while the synchronized reset is active. After reset the
+            controller waits for core_reset_ack high, releases the isolation,
+            drops core_reset_req, and waits for core_reset_ack low. Until then
+            STATUS.BUSY reads one and START is refused. A 1500 register access
+            that was raised before or during the reset completes with the
+            error bit and is not executed.
+WRSTN       The WIR returns to bypass, the data registers clear and the
+            register-access request drops. The wrapper becomes transparent
+            unless a run isolates it. A run in progress continues. An access
+            that was already executed keeps its effect.
+==========  ====================================================================
+
+An APB transfer that starts in the first cycle after rst_n rises is held by
+PREADY low until the synchronized reset ends, and then completes against
+the reset values. A 1500 instruction shifted in the first WRCK cycles after
+WRSTN rises takes effect normally.
+
+Integration rules
+-----------------
+
+The SoC must not assert ``rst_n`` from ``core_reset_req``, or the verdict of
+the run would be lost. It must answer ``core_reset_req`` after every rst_n,
+or the block stays busy. The wrapper test instructions (EXTEST and the
+isolating bypass) switch the functional path when they are updated, so they
+must be entered with the core idle. The block does not quiesce the core for
+them.
+
+IEEE 1500 wrapper
+=================
+
+The wrapper follows the structure of the IEEE 1500 summary (section
+3.7.1): a wrapper instruction register (WIR), a one-bit bypass register
+(WBY) and a wrapper boundary register (WBR) of one cell per functional input
+and output, in serial and parallel configurations. Opcodes and the private
+data register are our own.
+
+WIR operation
+-------------
+
+The WIR is 4 bits. With SelectWIR high, CaptureWR loads ``0001`` into the
+shift stage, ShiftWR shifts WSI into bit 3 with bit 0 on WSO, and UpdateWR
+decodes the shift stage into the active instruction at that WRCK edge. With
+SelectWIR low, the same controls act on the data register that the active
+instruction selects. If more than one of CaptureWR, ShiftWR and UpdateWR is
+high at an edge, capture takes precedence over shift and shift over update.
+
+The active instruction changes only at an UpdateWR edge with SelectWIR high.
+SelectWIR falling in mid-shift leaves the active instruction unchanged and
+switches only the shift path. Every mode select is held in its own flop,
+loaded at the WIR update, so no decode glitch reaches a functional output or
+the clk domain. WRSTN low clears these flops without a WRCK edge.
+
+The instructions are listed below. Any other opcode decodes as WS_BYPASS.
+
+======  ==================  ==========  ===================================
+Opcode  Instruction         Register    Functional path
+======  ==================  ==========  ===================================
+0x0     WS_BYPASS           WBY         transparent
+0x1     WS_PRELOAD          WBR serial  transparent
+0x2     WS_EXTEST_IN        WBR serial  input cells drive the update stage
+0x3     WP_EXTEST_IN        WBR par.    input cells drive the update stage
+0x4     WS_EXTEST_OUT       WBR serial  output cells drive the update stage
+0x5     WP_EXTEST_OUT       WBR par.    output cells drive the update stage
+0x8     WS_REG_ACCESS       RACC        transparent
+0x9     WS_ISOLATE_BYPASS   WBY         cells drive SAFE_IN and SAFE_OUT
+======  ==================  ==========  ===================================
+
+WSO shows WIR bit 0 while SelectWIR is high. Otherwise it shows bit 0 of the
+selected register: WBY, the serial WBR tail or RACC bit 0. Under the
+parallel instructions WSO shows WBY. WBY captures zero.
+
+Boundary register
+-----------------
+
+The serial chain runs from WSI through input cells 0 to NUM_FUNC_IN-1 and
+then output cells 0 to NUM_FUNC_OUT-1 to WSO. Shift moves each cell's value
+one cell towards WSO. Capture loads every cell from its functional input
+(CFI): input cells capture ``soc_func_in`` and output cells capture
+``core_func_out``. Update copies each shift-stage value into its update
+stage in the low phase of WRCK that follows the UpdateWR edge. The update
+stage holds during shift and capture.
+
+In the parallel configuration the serial order is cut into 8 segments of
+(NUM_FUNC_IN + NUM_FUNC_OUT)/8 cells. Segment k takes WPI[k] at its head and
+drives WPO[k] from its tail. WPO is zero when no parallel instruction is
+active and no production-scan session runs. Without PAR_PORT_EN the
+parallel instructions decode as bypass.
+
+Functional path
+---------------
+
+Each cell drives its functional output (CFO) from the first row that holds,
+as given below. ``isolate`` is set by the clk domain during a run and after
+rst_n (section 7). ``run_bits`` are PRPG bits defined in section 8.
+
+=========================  ============================  =========================
+Condition                  Input cell i (core_func_in)   Output cell j (soc_func_out)
+=========================  ============================  =========================
+isolate                    run_bits[i]                   SAFE_OUT[j]
+WS_ISOLATE_BYPASS          SAFE_IN[i]                    SAFE_OUT[j]
+inward EXTEST (0x2, 0x3)   update stage                  core_func_out[j]
+outward EXTEST (0x4, 0x5)  soc_func_in[i]                update stage
+otherwise                  soc_func_in[i]                core_func_out[j]
+=========================  ============================  =========================
+
+While an inward EXTEST instruction is active and no run is in progress, the
+clk domain stops ``core_clk`` through a synchronizer, so the core is static
+while its inputs are driven and its outputs captured.
+
+Register access over 1500
+-------------------------
+
+WS_REG_ACCESS selects RACC, a 39-bit shift register that reaches every
+register of section 6. Bit 0 is nearest WSO, and bits enter at bit 38. The
+frame fields are given below.
+
+=======  =========================  ==========================================
+Bits     Shifted-in frame           Captured status
+=======  =========================  ==========================================
+31:0     write data                 read data when done, otherwise zero
+37:32    word address (PADDR/4)     bit 32 busy, 33 done, 34 error, 35 overrun
+38       write (1) or read (0)      zero
+=======  =========================  ==========================================
+
+UpdateWR copies the frame into a request stage and raises a four-phase
+request into the clk domain, but only when no request is in flight (busy
+low). It also clears done, error and overrun. An UpdateWR while busy is
+ignored and sets overrun. The clk side executes the access exactly as an
+APB access to the same address, stores the read data and the error bit, and
+then acknowledges. ``done`` rises when the synchronized acknowledge is seen,
+and ``busy`` falls once the acknowledge has dropped again. The read data
+and error bit are stable from the time done is seen until the next accepted
+update. The clk side executes a request only on a rising request that it
+has seen low since its own reset. A request that is already high when
+rst_n ends is acknowledged with the error bit and not executed.
+
+An access needs WRCK to run for the request and acknowledge to pass. If
+WRCK stops, the access completes on the clk side and the WRCK side sees it
+when WRCK resumes.
+
+Registers
+=========
+
+All registers are 32 bits at word-aligned byte offsets. Unused bits read
+zero and are ignored on write. The access types are RW (read and write), RO
+(read only, writes ignored without error), WO (write only, reads zero), W1C
+(write one to clear) and the side-effect accesses of SIG_DATA.
+
+Register map
+------------
+
+The map below lists every register. "Config" marks a register whose write
+is refused while the controller is not idle.
+
+======  ===============  ======  ============  ======  ==============================
+Offset  Name             Access  Reset         Config  Contents
+======  ===============  ======  ============  ======  ==============================
+0x00    ID               RO      0x4D4C4201    no      block identifier and version
+0x04    CONFIG           RO      build         no      build parameters
+0x08    CTRL             RW      0             yes     run options
+0x0C    CMD              WO      0             no      START, ABORT, ARM
+0x10    STATUS           RO/W1C  0             no      run state and result
+0x14    IRQ_EN           RW      0             no      interrupt enables
+0x18    SEED             RW      0             set     PRPG seed
+0x1C    CHAIN_LENGTH     RW      MAX_CHAIN_L.  yes     shifts per load, L
+0x20    WINDOW_COUNT     RW      1             yes     windows per run, W
+0x24    WINDOW_PATTERNS  RW      1             yes     patterns per window, P
+0x28    SE_SETTLE        RW      2             yes     scan-enable settle, S
+0x2C    WEIGHT           RW      0             yes     weight code per chain group
+0x30    MASK_NEXT0       RW      0             set     X-mask of chains 31 to 0
+0x34    MASK_NEXT1       RW      0             set     X-mask of chains 63 to 32
+0x38    SIG_DATA         special undefined     run     signature ring access
+0x3C    EXPECTED         RW      0             yes     expected signature
+0x40    FAIL_INFO        RO      0             no      fail map and first failing window
+0x44    MISR             RO      0             no      current MISR value
+======  ===============  ======  ============  ======  ==============================
+
+"Set" marks SEED and MASK_NEXT, whose writes are refused while the next
+window set is held (STATUS.ARMED, or from an accepted START until the entry
+sequence has loaded the set). "Run" marks SIG_DATA, whose accesses are
+refused while the controller is not idle. MASK_NEXT1 exists only when
+NUM_CHAINS is above 32, and mask bits of chains at or above NUM_CHAINS read
+zero. SIG_DATA exists only with WINDOW_SIG_EN and EXPECTED only without it.
+An offset that does not exist in the build is unmapped.
+
+Fields
+------
+
+The fields of the registers with more than one field are given below.
+
+===========  =======  =========================================================
+Register     Bits     Field
+===========  =======  =========================================================
+CONFIG       6:0      NUM_CHAINS
+CONFIG       18:8     MAX_CHAIN_LENGTH
+CONFIG       24       PAR_PORT_EN
+CONFIG       25       WINDOW_SIG_EN
+CONFIG       26       EDT_EN
+CTRL         0        RELOAD, per-window reseed and remask under ARM
+CTRL         1        MODE, 0 LBIST, 1 production scan (EDT)
+CMD          0        START
+CMD          1        ABORT
+CMD          2        ARM
+STATUS       0        BUSY (RO), controller not idle
+STATUS       1        DONE (W1C), a run or a refused start has ended
+STATUS       2        RELOADED (W1C), the next-window set has been taken
+STATUS       3        ARMED (RO), ARM is pending
+STATUS       4        PASS (RO), equal to lbist_pass
+STATUS       5        FAIL (RO), equal to lbist_fail
+STATUS       6        EXTEST_IN (RO), inward EXTEST active, synchronized
+STATUS       7        ISOLATE (RO), isolating bypass active, synchronized
+STATUS       11:8     CODE (RO), result code of the last run
+IRQ_EN       0        DONE enable
+IRQ_EN       1        RELOADED enable
+CHAIN_LEN.   10:0     L
+WINDOW_CNT.  4:0      W
+WINDOW_PAT.  15:0     P
+SE_SETTLE    2:0      S
+WEIGHT       2g+1:2g  weight code of chain group g (chains c with c mod 8 = g)
+FAIL_INFO    15:0     FAIL_MAP, bit k set when window k mismatched
+FAIL_INFO    19:16    FIRST_FAIL, lowest set bit of FAIL_MAP, zero if none
+===========  =======  =========================================================
+
+``irq`` is high while (STATUS.DONE and IRQ_EN.DONE) or (STATUS.RELOADED and
+IRQ_EN.RELOADED).
+
+The result codes in STATUS.CODE are listed below. CODE, PASS, FAIL and
+FAIL_INFO clear when a START is accepted.
+
+====  ========================  ==============================================
+Code  Name                      Meaning
+====  ========================  ==============================================
+0     NONE                      no run has ended since reset or START
+1     PASS                      every window signature matched
+2     FAIL                      at least one window signature mismatched
+3     ABORTED                   the run ended on CMD.ABORT
+4     ERR_ZERO_SEED             SEED was zero at START or at an armed boundary
+5     ERR_CHAIN_LENGTH          L was 0 or above MAX_CHAIN_LENGTH
+6     ERR_WINDOW_COUNT          W was 0 or above 16
+7     ERR_WINDOW_PATTERNS       P was 0
+8     ERR_SETTLE                S was 0 or above 6
+9     ERR_MODE                  MODE was EDT in a build without EDT_EN
+====  ========================  ==============================================
+
+Commands
+--------
+
+A CMD write with exactly one bit set issues that command. A write of zero
+has no effect, and a write with more than one of bits 2:0 set is refused.
+
+START is accepted only when idle. It clears CODE, PASS, FAIL and FAIL_INFO
+and checks the configuration in the order of codes 4 to 9 (the zero-seed
+check applies in LBIST mode only). A failed check ends the start with that
+code and DONE, and nothing moves on the core side. Otherwise the run
+begins.
+
+ABORT is accepted at any time and has no effect when idle or once the exit
+sequence has begun. Section 7.8 gives when it is taken.
+
+ARM is refused when idle, when CTRL.RELOAD is zero, or while the entry
+sequence has not yet taken the set. ARM while ARMED is accepted and has no
+effect. ARMED clears when a boundary takes the set and whenever the
+controller returns to idle.
+
+Signature ring
+--------------
+
+With WINDOW_SIG_EN the block holds 16 words of 32 bits as a ring. A
+SIG_DATA write pushes the word at the tail and drops the head. A SIG_DATA
+read returns the head and moves it to the tail, so 16 reads return every
+entry in order and leave the ring unchanged. The ring has no reset. Its use
+in a run is given in section 7.6.
+
+Access errors
+-------------
+
+An access error changes nothing and sets no status bit. APB ends the
+transfer with PSLVERR and the 1500 access reports its error bit. The causes
+are listed below.
+
+==========================================  ======================================
+Access                                      Refused when
+==========================================  ======================================
+any                                         offset unmapped in the build
+any write                                   PSTRB is not 0xF (APB only)
+CTRL and every "Config" register            controller not idle
+CMD with more than one command bit          always
+CMD.START                                   controller not idle
+CMD.ARM                                     see section 6.3
+SEED, MASK_NEXT0, MASK_NEXT1                next-window set held
+SIG_DATA read or write                      controller not idle
+==========================================  ======================================
+
+APB and 1500 on one register
+----------------------------
+
+APB has zero wait states outside reset. A 1500 request that is ready in a
+cycle with an APB access phase (PSEL and PENABLE high) waits, and executes
+in the next cycle without one. Both accesses complete, in this execution
+order. When both write one register the later one stays. When both touch
+the ring each is a separate push or pop, in the same order.
+
+Run sequence
+============
+
+Entry
+-----
+
+After an accepted START with a good configuration the controller raises
+``quiesce_req`` and waits for ``quiesce_ack`` (two-flop synchronized). It
+then sets ``isolate``, stops ``core_clk`` in the next cycle, loads the PRPG
+from SEED, loads the active mask from MASK_NEXT, clears the MISR, sets
+STATUS.RELOADED, releases the next-window set and, with WINDOW_SIG_EN,
+rotates the ring 16 - W times. The first load begins at most 24 cycles
+after isolate is set.
+
+Load and capture
+----------------
+
+A load is L shift cycles of four clk cycles each. Let R be the clk edge at
+which a load begins. Then, for i from 1 to L:
+
+* ``core_scan_en`` is high from edge R to edge R + 4L,
+* the shift pulse i of ``core_clk`` is at edge R + 4i - 1,
+* the MISR samples ``core_scan_out`` at edge R + 4i - 2, so it sees the
+  chain tail before pulse i shifts it out,
+* the PRPG advances at edge R + 4i, so ``core_scan_in`` and ``run_bits``
+  are stable for three cycles before each pulse.
+
+A capture follows the load. ``core_scan_en`` stays low, the launch pulse is
+at edge R + 4L + S and the capture pulse at edge R + 4L + S + 1. The next
+load begins at edge R' = R + 4L + S + 2, where core_scan_en rises again.
+The pattern period is therefore 4L + S + 2 cycles, and no other
+``core_clk`` pulse occurs from entry to exit. The PRPG does not advance
+between the last shift of a load and the first shift of the next, so
+``run_bits`` hold through launch and capture.
+
+A run has N = W x P patterns. The load of pattern p+1 unloads the response
+of pattern p. The first load of a run compacts nothing. After the capture
+of the last pattern, one more load (the final unload) runs with the PRPG
+still advancing and no capture.
+
+Scan chain order
+----------------
+
+In a load, shift i sends the PRPG output of section 8 for the PRPG state
+after i - 1 advances. After the load, chain cell j (cell 0 next to
+core_scan_in, cell L-1 next to core_scan_out) holds the value sent by
+shift L - j. The MISR sample before pulse i sees the value that the previous capture
+left in cell L - i.
+
+Windows
+-------
+
+Window k (0 to W-1) holds patterns kP to kP + P - 1. Its responses are
+unloaded one load later than its stimuli are loaded, so the last response
+of window k is compacted in the first load of window k+1 (or in the final
+unload). After that load's last MISR sample, the window k signature is
+complete and is compared (section 7.6). With WINDOW_SIG_EN the MISR is then
+cleared. All window work is done inside the capture cycles, so the pattern
+period is unchanged.
+
+Per-window reload
+-----------------
+
+With CTRL.RELOAD zero the PRPG and the active mask simply continue across
+windows. With CTRL.RELOAD one, every boundary waits before the first load
+of window k+1 until ARMED is set. While it waits, core_scan_en is low and
+core_clk is stopped, and an abort is taken at once. When ARMED is set the
+boundary takes the set as one decision. A zero SEED ends the run with
+ERR_ZERO_SEED through the exit sequence. Otherwise the PRPG is loaded from
+SEED before the first shift of that load, MASK_NEXT is copied into the
+active mask at the end of that load (after the last response of window k
+has been compacted under the old mask), ARMED clears and STATUS.RELOADED is
+set. Software writes the set, then sets ARM, and then waits for RELOADED
+before it writes the next set. The outcome never depends on when ARM is
+written.
+
+Signatures and verdict
+----------------------
+
+With WINDOW_SIG_EN the entry rotates the ring 16 - W times, so that the
+last W words pushed are compared oldest first. At the end of window k the
+head is compared with the MISR, the ring shifts with the MISR value as the
+new tail, FAIL_MAP bit k is set on a mismatch and the MISR clears. After the
+last window the ring is rotated 16 - W more times, so that 16 reads of
+SIG_DATA return the actual signatures of windows 0 to W-1 first, in window
+order, followed by the other entries. The MISR register reads zero after
+such a run.
+
+Without WINDOW_SIG_EN the MISR is never cleared during a run, and at the
+end it is compared with EXPECTED. A mismatch sets FAIL_MAP bit 0.
+
+The run passes when FAIL_MAP is zero. The compare is written so that an
+unknown MISR bit gives a mismatch in a four-state simulator.
+
+Exit
+----
+
+The exit sequence runs after the verdict, after an abort taken after the
+quiesce acknowledge, and after an in-run error. core_scan_en is low and
+core_clk runs free. ``core_reset_req`` rises and the controller waits for
+``core_reset_ack``. It then clears ``isolate``, drops core_reset_req in the
+next cycle, waits for core_reset_ack low, drops ``quiesce_req`` and waits for
+quiesce_ack low. Only then are CODE, lbist_pass or lbist_fail and DONE set
+together, ARMED cleared and the controller idle. lbist_pass and lbist_fail
+hold until the next accepted START or rst_n. An aborted or errored run sets
+neither.
+
+Abort
+-----
+
+An abort is taken as follows.
+
+=============================  ===============================================
+Phase                          Action
+=============================  ===============================================
+waiting for quiesce_ack        keep quiesce_req high until quiesce_ack is
+                               seen high, drop it, wait for quiesce_ack low,
+                               then CODE ABORTED and DONE; no isolation,
+                               clock stop or core reset
+entry after quiesce_ack        exit sequence at the end of the entry step
+load                           exit sequence after the next shift pulse
+capture                        exit sequence after the capture pulse; the
+                               launch pulse is never separated from it
+window boundary wait           exit sequence at once
+exit sequence                  no effect
+=============================  ===============================================
+
+An abort is taken within 4 cycles of the ABORT write, or right after the
+capture pulse when written between launch and capture.
+
+Pattern generation and compaction
+=================================
+
+The arithmetic below is bit exact. Bit j of a 32-bit state is the
+coefficient of x^j. The tap table is the constant package
+``mlb_taps_pkg``, generated by ``scripts/gen_taps.py``.
+
+PRPG
+----
+
+The PRPG is a 32-bit LFSR in Galois form on the primitive polynomial
+P(x) = x^32 + x^22 + x^2 + x + 1. One advance multiplies the state by x
+modulo P(x):
+
+``s' = (s << 1) xor (s[31] ? 0x00400007 : 0)``, truncated to 32 bits.
+
+Its reset value is zero. A zero seed would lock it, so START and an armed
+boundary refuse it.
+
+Phase shifter and weights
+-------------------------
+
+Chain c receives ``ps[c] = s[a] xor s[b] xor s[d]``, where (a, b, d) is
+CHAIN_TAP[c]. With weight code w of group c mod 8 and (e, f) =
+WEIGHT_TAP[c], core_scan_in[c] is given below. Weighting is off in
+production-scan mode.
+
+======  ===========  ================================
+Code    Probability  core_scan_in[c]
+======  ===========  ================================
+0       1/2          ps[c]
+1       1/4          ps[c] and s[e]
+2       3/4          ps[c] or s[e]
+3       1/8          ps[c] and s[e] and s[f]
+======  ===========  ================================
+
+Input cell i drives ``run_bits[i] = s[g] xor s[h]``, where (g, h) is
+INPUT_TAP[i], whenever ``isolate`` is set.
+
+Masks and compactor
+-------------------
+
+The active mask holds one bit per chain, and a set bit removes that chain
+from compaction. Compactor line j (0 to 31) is the XOR over chains c with
+c mod 32 = j of ``core_scan_out[c] and not mask[c]``.
+
+MISR
+----
+
+The MISR is a 32-bit register in Galois form on the primitive polynomial
+Q(x) = x^32 + x^7 + x^6 + x^2 + 1. One sample with compactor lines d is:
+
+``m' = (m << 1) xor (m[31] ? 0x000000C5 : 0) xor d``, truncated to 32 bits.
+
+From a cleared MISR and samples d_0 to d_(n-1), the signature is the
+remainder of the sum of d_t(x) x^(n-1-t) divided by Q(x). The reset value
+is zero.
+
+Production-scan mode
+====================
+
+With EDT_EN and CTRL.MODE one, the controller runs the same sequence with
+the PRPG acting as a continuous-flow decompressor fed from four tester
+channels on WPI[3:0]. This section is completed with the unit.
+
+Pattern overhead
+================
+
+The overhead of a pattern beyond 4L cycles is S + 2 cycles, at most 8. The
+entry and exit sequences, the final unload, ring rotations and any stall at
+a window boundary are outside this figure.

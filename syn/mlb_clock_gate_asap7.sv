@@ -1,0 +1,18 @@
+// ============================================================================
+// mlb_clock_gate_asap7.sv : clock gate mapped to the ASAP7 ICG cell
+// ============================================================================
+
+module mlb_clock_gate (
+  input  logic clk_i,
+  input  logic enable_i,
+  output logic clk_o
+);
+
+  ICGx1_ASAP7_75t_R u_icg (
+    .GCLK(clk_o),
+    .ENA (enable_i),
+    .SE  (1'b0),
+    .CLK (clk_i)
+  );
+
+endmodule
