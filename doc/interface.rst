@@ -494,13 +494,15 @@ windows. With CTRL.RELOAD one, every boundary waits before the first load
 of window k+1 until ARMED is set. While it waits, core_scan_en is low and
 core_clk is stopped, and an abort is taken at once. When ARMED is set the
 boundary takes the set as one decision. A zero SEED ends the run with
-ERR_ZERO_SEED through the exit sequence. Otherwise the PRPG is loaded from
+ERR_ZERO_SEED through the exit sequence. Window k is then not compared, and
+FAIL_MAP keeps the bits of the windows compared before it. Otherwise the PRPG is loaded from
 SEED before the first shift of that load, MASK_NEXT is copied into the
 active mask at the end of that load (after the last response of window k
 has been compacted under the old mask), ARMED clears and STATUS.RELOADED is
 set. Software writes the set, then sets ARM, and then waits for RELOADED
-before it writes the next set. The outcome never depends on when ARM is
-written.
+before it writes the next set. A boundary always loads the PRPG from SEED,
+so a SEED that was not rewritten repeats the previous window's stimulus. The
+outcome never depends on when ARM is written.
 
 Signatures and verdict
 ----------------------
