@@ -124,7 +124,8 @@ rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
             is high, because both have reset value one. core_clk runs free,
             core_scan_en is low, quiesce_req, lbist_pass, lbist_fail and irq
             are low, and every register takes its reset value. PREADY is low
-            while the synchronized reset is active. After reset the
+            while the synchronized reset is active and in the first clk
+            cycle after it ends. After reset the
             controller waits for core_reset_ack high, releases the isolation,
             drops core_reset_req, and waits for core_reset_ack low. Until then
             STATUS.BUSY reads one and START is refused. A 1500 register access
@@ -256,7 +257,8 @@ APB access to the same address, stores the read data and the error bit, and
 then acknowledges. ``done`` rises when the synchronized acknowledge is seen,
 and ``busy`` falls once the acknowledge has dropped again. The read data
 and error bit are stable from the time done is seen until the next accepted
-update. The clk side executes a request only on a rising request that it
+update. The read data of a write access, and of a request refused at
+reset exit, is not defined. The clk side executes a request only on a rising request that it
 has seen low since its own reset. A request that is already high when
 rst_n ends is acknowledged with the error bit and not executed.
 
@@ -400,7 +402,8 @@ in a run is given in section 7.6.
 Access errors
 -------------
 
-An access error changes nothing and sets no status bit. APB ends the
+An access error changes nothing and sets no status bit. A refused read
+returns zero. APB ends the
 transfer with PSLVERR and the 1500 access reports its error bit. The causes
 are listed below.
 
