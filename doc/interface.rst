@@ -437,7 +437,8 @@ Entry
 
 After an accepted START with a good configuration the controller raises
 ``quiesce_req`` and waits for ``quiesce_ack`` (two-flop synchronized). It
-then sets ``isolate``, stops ``core_clk`` in the next cycle, loads the PRPG
+then sets ``isolate``. The last free-running core_clk pulse is at the clk
+edge after the one at which isolate rises. The controller loads the PRPG
 from SEED, loads the active mask from MASK_NEXT, clears the MISR, sets
 STATUS.RELOADED, releases the next-window set and, with WINDOW_SIG_EN,
 rotates the ring 16 - W times. The first load begins at most 24 cycles
@@ -502,7 +503,8 @@ FAIL_MAP keeps the bits of the windows compared before it. Otherwise the PRPG is
 SEED before the first shift of that load, MASK_NEXT is copied into the
 active mask at the end of that load (after the last response of window k
 has been compacted under the old mask), ARMED clears and STATUS.RELOADED is
-set. Software writes the set, then sets ARM, and then waits for RELOADED
+set. In production-scan mode an armed boundary copies MASK_NEXT only.
+Software writes the set, then sets ARM, and then waits for RELOADED
 before it writes the next set. A boundary always loads the PRPG from SEED,
 so a SEED that was not rewritten repeats the previous window's stimulus. The
 outcome never depends on when ARM is written.
@@ -541,25 +543,30 @@ neither.
 Abort
 -----
 
-An abort is taken as follows.
+An abort is taken as follows. In every row except the first two, CODE is
+ABORTED when the exit sequence ends.
 
-=============================  ===============================================
-Phase                          Action
-=============================  ===============================================
-waiting for quiesce_ack        keep quiesce_req high until quiesce_ack is
-                               seen high, drop it, wait for quiesce_ack low,
-                               then CODE ABORTED and DONE; no isolation,
-                               clock stop or core reset
-entry after quiesce_ack        exit sequence at the end of the entry step
-load                           exit sequence after the next shift pulse
-capture                        exit sequence after the capture pulse; the
-                               launch pulse is never separated from it
-window boundary wait           exit sequence at once
-exit sequence                  no effect
-=============================  ===============================================
-
-An abort is taken within 4 cycles of the ABORT write, or right after the
-capture pulse when written between launch and capture.
+=================================  ===========================================
+Phase                              Action
+=================================  ===========================================
+configuration check cycle          CODE ABORTED and DONE, nothing moves on
+                                   the core side
+waiting for quiesce_ack            keep quiesce_req high until quiesce_ack is
+                                   seen high, drop it, wait for quiesce_ack
+                                   low, then CODE ABORTED and DONE, with no
+                                   isolation, clock stop or core reset
+entry after quiesce_ack            exit sequence at the end of the current
+                                   entry cycle, and the ring rotation is cut
+                                   short
+waiting for the EDT marker         exit sequence at once
+load                               exit sequence at the end of the current
+                                   shift cycle, after its pulse
+settle, before the launch          exit sequence at once
+launch and capture                 exit sequence after the capture pulse, so
+                                   the launch pulse is never separated from it
+window boundary wait               exit sequence at once
+final ring rotation, exit          no effect
+=================================  ===========================================
 
 Pattern generation and compaction
 =================================
@@ -622,9 +629,100 @@ is zero.
 Production-scan mode
 ====================
 
-With EDT_EN and CTRL.MODE one, the controller runs the same sequence with
-the PRPG acting as a continuous-flow decompressor fed from four tester
-channels on WPI[3:0]. This section is completed with the unit.
+With EDT_EN and CTRL.MODE one, the chains are loaded from a tester instead
+of from SEED. The PRPG and the phase shifter act as a continuous-flow
+decompressor: four tester channels on WPI[3:0], synchronous to clk, are
+XORed into the PRPG at every advance. The masked compactor lines are folded
+onto WPO[3:0] in every shift cycle, and the MISR accumulates them as in
+LBIST mode. Loads, captures, windows, signature compare and verdict follow
+section 7, so the expected signatures come from the test program.
+
+Session
+-------
+
+A session begins at the edge at which ``isolate`` is set in the entry and
+ends when ``isolate`` is cleared in the exit sequence. During a session the
+decompressor drives WPO and takes WPI as listed below. Outside a session it
+ignores WPI, and WPO behaves as given in section 5.2.
+
+=========  =====  ========================================================
+Bits       Dir    Function in a session
+=========  =====  ========================================================
+WPI[3:0]   in     channel word, sampled at every PRPG advance
+WPI[4]     in     marker, aligns the first load to the tester
+WPI[7:5]   in     ignored
+WPO[3:0]   out    folded compactor lines
+WPO[4]     out    ready, high from the session start until the marker
+WPO[7:5]   out    zero
+=========  =====  ========================================================
+
+The run differs from LBIST mode in the following points:
+
+* The entry clears the PRPG instead of loading SEED, and the PRPG is not
+  loaded again during the run. An armed window boundary copies MASK_NEXT
+  only. SEED is ignored, and a zero SEED is not an error.
+* Weighting is off, as if every group had code 0.
+* Every PRPG advance XORs in the channel word.
+* The first load waits for the marker.
+
+Alignment
+---------
+
+Let A be the edge at which the session begins. WPO[4] rises at A. The
+tester then drives WPI[4] high for one cycle, so that it is sampled high at
+edge M, with M at least A + 24. WPO[4] falls after edge M, and the first
+load begins at edge R = M + 1. WPI[4] is ignored after M and outside a
+session.
+
+A marker sampled earlier than A + 24 may start the first load at another
+edge and must not be sent. Until the marker arrives the controller waits
+with core_clk stopped and core_scan_en low, and an abort is taken at once.
+
+Decompressor
+------------
+
+Let R be the start edge of any load of the run (section 7.2). At edge
+R + 4i, for i from 1 to L, the PRPG advances and takes the channel word w
+that WPI[3:0] holds at that same edge:
+
+``s' = (s << 1) xor (s[31] ? 0x00400007 : 0) xor (w[0] << 0) xor (w[1] << 8) xor (w[2] << 16) xor (w[3] << 24)``, truncated to 32 bits.
+
+WPI[3:0] is sampled at no other edge, so the tester may change it anywhere
+between two advances. The state is zero before the first shift of the run
+and carries across loads and windows. Chain c receives ps[c] of section 8.2,
+in the scan order of section 7.3. Shift i of a load therefore sends the
+state after i - 1 advances of that load, which depends on every word sent
+before it in the run, those of earlier loads included. The final unload
+also advances on words, and their values have no effect on the result.
+
+The edges of one load are given below, for shift i from 1 to L.
+
+==============  ==========================================================
+Edge            Event
+==============  ==========================================================
+R               load begins, core_scan_en rises
+R + 4i - 3      WPO[3:0] changes to the fold of d_i
+R + 4i - 2      MISR sample i takes d_i
+R + 4i - 1      shift pulse i
+R + 4i          channel word i is sampled and the PRPG advances
+==============  ==========================================================
+
+The next load begins at edge R + 4L + S + 2.
+
+Responses
+---------
+
+Let d_i be the compactor lines that MISR sample i of a load takes (section
+8.3). WPO[3:0] holds the fold of d_i from edge R + 4i - 3 until edge R + 4i,
+where the fold is
+
+``WPO[k] = xor of d_i[j] over the lines j with j mod 4 = k``.
+
+This equals the XOR of ``core_scan_out[c] and not mask[c]`` over the chains
+c with c mod 4 = k. In the first load of a run the chains hold no response
+and the MISR does not sample, so WPO[3:0] carries no information there.
+Between loads WPO[3:0] follows the compactor lines with one cycle of delay
+and has no defined value.
 
 Pattern overhead
 ================

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_seq.py : build and run the sequencer unit tests
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = REPO / "build" / "unit_seq"
+
+SOURCES = [
+    "rtl/mlb_pkg.sv",
+    "rtl/mlb_reg_if.sv",
+    "rtl/mlb_dp_if.sv",
+    "rtl/mlb_edt_if.sv",
+    "rtl/mlb_wrap_if.sv",
+    "rtl/mlb_occ_if.sv",
+    "rtl/mlb_sync.sv",
+    "rtl/mlb_clock_gate.sv",
+    "rtl/mlb_sig_ring.sv",
+    "rtl/mlb_occ.sv",
+    "rtl/mlb_seq.sv",
+    "rtl/sva/mlb_occ_chk.sv",
+    "rtl/sva/mlb_seq_chk.sv",
+    "dv/unit/seq/mlb_seq_tb.sv",
+]
+
+# build name and parameters
+BUILDS = {
+    "default": {
+        "MAX_CHAIN_LENGTH": 1024,
+        "WINDOW_SIG_EN": 1,
+        "EDT_EN": 1,
+    },
+    "nosig_noedt": {
+        "MAX_CHAIN_LENGTH": 300,
+        "WINDOW_SIG_EN": 0,
+        "EDT_EN": 0,
+    },
+}
+
+SEED = 20311
+
+
+def run(name, parameters, testcase=None):
+    build_dir = BUILD / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[REPO / source for source in SOURCES],
+        hdl_toplevel="mlb_seq_tb",
+        parameters=parameters,
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module="test_mlb_seq",
+        hdl_toplevel="mlb_seq_tb",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=SEED,
+        extra_env={f"MLB_{key}": str(value) for key, value in parameters.items()},
+    )
+    return get_results(Path(results))
+
+
+def main():
+    sys.path.insert(0, str(HERE))
+    selected = sys.argv[1:] or list(BUILDS)
+    testcase = os.environ.get("TESTCASE") or None
+    failed = 0
+    for name in selected:
+        try:
+            tests, failures = run(name, BUILDS[name], testcase)
+        except RuntimeError as error:
+            print(f"{name}: {error}")
+            failed += 1
+            continue
+        print(f"{name}: {tests} tests, {failures} failed")
+        failed += failures
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
