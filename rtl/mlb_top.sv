@@ -223,6 +223,12 @@ module mlb_top
 
     assign WPO = edt_if.active ? edt_wpo : wbr_wpo;
   end else begin : g_no_edt
+    // session controls and compactor lines have no reader without mlb_edt
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic edt_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign edt_unused     = ^{edt_if.active, edt_if.shift_tick, dp_if.lines};
     assign edt_if.inject  = '0;
     assign edt_if.aligned = 1'b0;
     assign WPO            = wbr_wpo;

@@ -1,0 +1,51 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and measurements
+# =============================================================================
+
+PYTHON ?= python3
+VENV   ?= build/venv
+VBIN   := $(abspath $(VENV))/bin
+export TMPDIR := /tmp
+export PATH := $(VBIN):$(PATH)
+
+.PHONY: all lint elab test test-model test-unit test-top venv synth clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Python environment
+# -----------------------------------------------------------------------------
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VBIN)/python -m pip install --no-cache-dir --quiet -r dv/requirements.txt
+	touch $@
+
+# -----------------------------------------------------------------------------
+# Static checks
+# -----------------------------------------------------------------------------
+lint:
+	bash scripts/lint.sh
+
+elab:
+	bash scripts/elab.sh
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test: test-model test-unit test-top
+
+test-model: venv
+	$(VBIN)/python -m pytest -q -p no:cacheprovider dv/model
+
+test-unit: venv
+	$(VBIN)/python dv/unit/wsp/run_wsp.py
+	$(VBIN)/python dv/unit/seq/run_seq.py
+	$(VBIN)/python dv/unit/regs/run_regs.py
+
+test-top: venv
+	$(VBIN)/python dv/tests/run_tests.py
+
+clean:
+	rm -rf build

@@ -1,0 +1,86 @@
+=====================
+Design review results
+=====================
+
+.. sectnum::
+
+Method
+======
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through the plan
+step by step and reported only faults they could show with a failing case.
+A second reading of the plan against the requirements added six cases. Each
+case below was either fixed in the plan before the RTL was written or
+settled in the specification, and the last column names the test or run
+that covers it.
+
+First review
+============
+
+The findings of the first review are listed below.
+
+====  =============================================  ========  ==================================================  ==============================================
+Case  Failing case                                   Severity  Fix                                                 Covered by
+====  =============================================  ========  ==================================================  ==============================================
+R1    The MISR sampled after each shift pulse, so    high      The MISR samples at the clk edge before each        @R1@
+      the last response bit of a chain was lost and            shift pulse, and the PRPG advances after it.
+      a stimulus bit was compacted (L = 1 observed
+      nothing).
+R2    The MISR kept its value from the previous      high      The MISR clears at entry with the seed load.        @R2@
+      run, so a second run without rst_n failed a
+      good core.
+R3    A 1500 poll during a pending access            high      Separate request stage, holding register written    @R3@
+      overwrote the request bundle, and done and               before the acknowledge, done from the
+      read data were captured across domains.                  synchronized acknowledge, data captured only
+                                                               when done.
+R4    With fewer than 16 expected words written,     medium    The ring rotates 16 - W times at entry and again    @R4@
+      window 0 was compared with a stale entry.                after the last window.
+R5    A build without the parallel port could not    medium    WPI and WPO are always top-level ports. The         @R5@
+      keep mlb_edt.                                            option removes only the parallel WBR
+                                                               configuration.
+R6    rst_n in mid-run released a core that held     high      core_reset_req resets to one and the controller     @R6@
+      scan data.                                               completes the release handshake after reset.
+R7    ARM sampled twice at a boundary loaded the     high      Every boundary with RELOAD waits for ARM and        @R7@
+      mask without the seed.                                   takes it once, for seed and mask together.
+R8    A request flop powered up high, or a push      high      WRSTN clears the request without a clock. The       @R8@
+      was executed twice across rst_n.                         clk side executes only a rising request seen low
+                                                               since its reset, and answers a request high at
+                                                               reset exit with an error.
+R9    An abort in the quiesce wait reset a busy      high      That abort only ends the handshake. Every exit      @R9@
+      core, and a START took a stale acknowledge.              waits for quiesce_ack low before DONE.
+R10   Constant core inputs capped transition         high      During a run every input cell drives a PRPG bit     @R10@
+      coverage near 60 %.                                      that holds through launch and capture.
+R11   Inward EXTEST updated and captured against a   medium    The synchronized inward-EXTEST decode stops         @R11@
+      free-running core clock.                                 core_clk outside a run.
+R12   The signature store was larger than            low       The budget was raised. The ring is a clock-gated    make synth
+      budgeted.                                                shift ring.
+====  =============================================  ========  ==================================================  ==============================================
+
+Second review
+=============
+
+The cases of the second reading are listed below.
+
+====  =============================================  ========  ==================================================  ==============================================
+Case  Failing case                                   Severity  Fix                                                 Covered by
+====  =============================================  ========  ==================================================  ==============================================
+S1    With WRCK idle at key-on, an unreset WIR       high      Every mode select and the request flop are          @S1@
+      could stop the core clock or drive the                   cleared by WRSTN without a WRCK edge, and WRSTN
+      boundary cells once WRSTN rose.                          must be low at power-up.
+S2    rst_n in mid-run removed the isolation         high      The isolation control resets to one and is          @S2@
+      before the core was in reset, so scan data               released only after core_reset_ack, as in the
+      reached the SoC.                                         exit sequence.
+S3    A glitch of the WIR decode during an update    high      Each mode select is its own flop, loaded from a     @S3@
+      could put an update value on a functional                decode of the shift stage at the WIR update.
+      output or drop a core clock pulse.
+S4    SEED and MASK_NEXT written after START but     high      The set is held (writes and ARM refused) from       @S4@
+      before entry loaded them replaced window 0's             START until entry has loaded it, and RELOADED
+      set.                                                     then reports that the set is free.
+S5    An abort in the quiesce wait either took a     high      quiesce_req is kept high until quiesce_ack is       @S5@
+      stale acknowledge later or hung.                         seen, then dropped, and the exit waits for the
+                                                               acknowledge to fall.
+S6    After a zero-seed error ARM stayed set, so     medium    ARMED clears whenever the controller goes idle,     @S6@
+      SEED could never be corrected, and an old                and ARM is refused while idle.
+      ARM leaked into the next run.
+====  =============================================  ========  ==================================================  ==============================================
