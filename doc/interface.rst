@@ -105,7 +105,8 @@ that edge. ``WRCK`` runs at up to 50 MHz and is asynchronous to ``clk``. It
 may stop at any time, and it may never have run since power-up.
 
 The WRCK-domain inputs are sampled at the rising edge of WRCK. WSO changes
-after a rising edge of WRCK and holds until the next one.
+after a rising edge of WRCK or a change of SelectWIR, and otherwise holds
+until the next rising edge.
 
 Reset of one domain
 -------------------
@@ -131,8 +132,10 @@ rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
             STATUS.BUSY reads one and START is refused. A 1500 register access
             that was raised before or during the reset completes with the
             error bit and is not executed.
-WRSTN       The WIR returns to bypass, the data registers clear and the
-            register-access request drops. The wrapper becomes transparent
+WRSTN       The WIR returns to bypass, WBY and RACC clear and the
+            register-access request drops. The WBR shift and update stages
+            keep their contents, which reach no functional output until a
+            test instruction is loaded. The wrapper becomes transparent
             unless a run isolates it. A run in progress continues. An access
             that was already executed keeps its effect.
 ==========  ====================================================================
@@ -205,7 +208,8 @@ one cell towards WSO. Capture loads every cell from its functional input
 (CFI): input cells capture ``soc_func_in`` and output cells capture
 ``core_func_out``. Update copies each shift-stage value into its update
 stage in the low phase of WRCK that follows the UpdateWR edge. The update
-stage holds during shift and capture.
+stage holds during shift and capture. Capture and shift never act together in the
+WBR, because capture takes precedence.
 
 In the parallel configuration the serial order is cut into 8 segments of
 (NUM_FUNC_IN + NUM_FUNC_OUT)/8 cells. Segment k takes WPI[k] at its head and

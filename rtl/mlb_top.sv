@@ -95,7 +95,9 @@ module mlb_top
   // ==========================================================================
   // WRCK domain
   // ==========================================================================
-  mlb_wsp u_wsp (
+  mlb_wsp #(
+    .PAR_PORT_EN(PAR_PORT_EN)
+  ) u_wsp (
     .wrck      (WRCK),
     .wrstn     (WRSTN),
     .select_wir(SelectWIR),

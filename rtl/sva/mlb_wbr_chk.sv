@@ -1,0 +1,73 @@
+// ============================================================================
+// mlb_wbr_chk.sv : boundary register and functional path checks
+// ============================================================================
+
+module mlb_wbr_chk #(
+  parameter int unsigned                    NUM_FUNC_IN  = 32,
+  parameter int unsigned                    NUM_FUNC_OUT = 32,
+  parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT     = '0
+) (
+  input logic                                wrck,
+  input logic                                isolate,
+  input logic                                safe,
+  input logic                                extest_in,
+  input logic                                extest_out,
+  input logic                                wbr_update,
+  input logic [             NUM_FUNC_IN-1:0] run_bits,
+  input logic [             NUM_FUNC_IN-1:0] soc_func_in,
+  input logic [             NUM_FUNC_IN-1:0] core_func_in,
+  input logic [            NUM_FUNC_OUT-1:0] core_func_out,
+  input logic [            NUM_FUNC_OUT-1:0] soc_func_out,
+  input logic [NUM_FUNC_IN+NUM_FUNC_OUT-1:0] update_q
+);
+
+  logic transparent;
+
+  assign transparent = !isolate && !safe && !extest_in && !extest_out;
+
+  default clocking @(posedge wrck);
+  endclocking
+
+  // ==========================================================================
+  // Functional path
+  // ==========================================================================
+  // checked in both WRCK phases to cover the update window
+  mlb_wbr_transparent_rise :
+  assert property (transparent |-> core_func_in == soc_func_in && soc_func_out == core_func_out);
+
+  mlb_wbr_transparent_fall :
+  assert property (@(negedge wrck) transparent |->
+    core_func_in == soc_func_in && soc_func_out == core_func_out);
+
+  mlb_wbr_isolate_first :
+  assert property (isolate |-> core_func_in == run_bits && soc_func_out == SAFE_OUT);
+
+  mlb_wbr_outputs_safe :
+  assert property (safe |-> soc_func_out == SAFE_OUT);
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+  mlb_wbr_update_holds :
+  assert property (!wbr_update |=> $stable(update_q));
+
+endmodule
+
+bind mlb_wbr mlb_wbr_chk #(
+  .NUM_FUNC_IN (NUM_FUNC_IN),
+  .NUM_FUNC_OUT(NUM_FUNC_OUT),
+  .SAFE_OUT    (SAFE_OUT)
+) u_mlb_wbr_chk (
+  .wrck         (wrck),
+  .isolate      (wrap.isolate),
+  .safe         (wrap.safe),
+  .extest_in    (wrap.extest_in),
+  .extest_out   (wrap.extest_out),
+  .wbr_update   (wrap.wbr_update),
+  .run_bits     (wrap.run_bits),
+  .soc_func_in  (soc_func_in),
+  .core_func_in (core_func_in),
+  .core_func_out(core_func_out),
+  .soc_func_out (soc_func_out),
+  .update_q     (update_q)
+);

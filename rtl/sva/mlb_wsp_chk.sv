@@ -1,0 +1,108 @@
+// ============================================================================
+// mlb_wsp_chk.sv : serial port and register-access checks
+// ============================================================================
+
+module mlb_wsp_chk
+  import mlb_pkg::*;
+(
+  input logic                       wrck,
+  input logic                       wrstn,
+  input logic                       select_wir,
+  input logic                       shift_wr,
+  input logic                       capture_wr,
+  input logic                       update_wr,
+  input logic [                5:0] mode,
+  input logic                       req,
+  input logic                       ack_sync,
+  input logic                       write,
+  input logic [WORD_ADDR_WIDTH-1:0] addr,
+  input logic [     DATA_WIDTH-1:0] wdata,
+  input logic                       done,
+  input logic                       extest_in,
+  input logic                       extest_out,
+  input logic                       safe,
+  input logic                       wbr_select,
+  input logic                       wbr_parallel
+);
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  logic wir_update;
+  logic reset_seen;
+
+  assign wir_update = select_wir & update_wr & ~shift_wr & ~capture_wr;
+
+  // High at a WRCK edge when WRSTN fell since the previous edge, because the
+  // mode flops and the request clear without a clock.
+  always_ff @(posedge wrck or negedge wrstn) begin
+    if (!wrstn) begin
+      reset_seen <= 1'b1;
+    end else begin
+      reset_seen <= 1'b0;
+    end
+  end
+
+  default clocking @(posedge wrck);
+  endclocking
+
+  default disable iff (!wrstn);
+
+  // ==========================================================================
+  // Instruction
+  // ==========================================================================
+  mlb_wsp_mode_update_only :
+  assert property (!wir_update |=> $stable(mode) || reset_seen);
+
+  mlb_wsp_mode_needs_select_wir :
+  assert property (!select_wir |=> $stable(mode) || reset_seen);
+
+  mlb_wsp_parallel_is_wbr :
+  assert property (wbr_parallel |-> wbr_select);
+
+  mlb_wsp_extest_is_wbr :
+  assert property (extest_in || extest_out |-> wbr_select);
+
+  mlb_wsp_one_extest :
+  assert property (!(extest_in && extest_out));
+
+  mlb_wsp_safe_alone :
+  assert property (safe |-> !wbr_select);
+
+  // ==========================================================================
+  // Register-access request
+  // ==========================================================================
+  mlb_wsp_req_held_until_ack :
+  assert property (req && !ack_sync |=> req || reset_seen);
+
+  mlb_wsp_req_not_while_ack :
+  assert property (!req && ack_sync |=> !req);
+
+  mlb_wsp_bundle_stable :
+  assert property (req |=> $stable({write, addr, wdata}) || reset_seen);
+
+  mlb_wsp_done_idle :
+  assert property (done |-> !req);
+
+endmodule
+
+bind mlb_wsp mlb_wsp_chk u_mlb_wsp_chk (
+  .wrck        (wrck),
+  .wrstn       (wrstn),
+  .select_wir  (select_wir),
+  .shift_wr    (shift_wr),
+  .capture_wr  (capture_wr),
+  .update_wr   (update_wr),
+  .mode        (mode),
+  .req         (racc.req),
+  .ack_sync    (ack_sync),
+  .write       (racc.write),
+  .addr        (racc.addr),
+  .wdata       (racc.wdata),
+  .done        (done),
+  .extest_in   (wrap.extest_in),
+  .extest_out  (wrap.extest_out),
+  .safe        (wrap.safe),
+  .wbr_select  (wrap.wbr_select),
+  .wbr_parallel(wrap.wbr_parallel)
+);
