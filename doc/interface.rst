@@ -284,28 +284,28 @@ Register map
 The map below lists every register. "Config" marks a register whose write
 is refused while the controller is not idle.
 
-======  ===============  ======  ============  ======  ==============================
-Offset  Name             Access  Reset         Config  Contents
-======  ===============  ======  ============  ======  ==============================
-0x00    ID               RO      0x4D4C4201    no      block identifier and version
-0x04    CONFIG           RO      build         no      build parameters
-0x08    CTRL             RW      0             yes     run options
-0x0C    CMD              WO      0             no      START, ABORT, ARM
-0x10    STATUS           RO/W1C  0             no      run state and result
-0x14    IRQ_EN           RW      0             no      interrupt enables
-0x18    SEED             RW      0             set     PRPG seed
-0x1C    CHAIN_LENGTH     RW      MAX_CHAIN_L.  yes     shifts per load, L
-0x20    WINDOW_COUNT     RW      1             yes     windows per run, W
-0x24    WINDOW_PATTERNS  RW      1             yes     patterns per window, P
-0x28    SE_SETTLE        RW      2             yes     scan-enable settle, S
-0x2C    WEIGHT           RW      0             yes     weight code per chain group
-0x30    MASK_NEXT0       RW      0             set     X-mask of chains 31 to 0
-0x34    MASK_NEXT1       RW      0             set     X-mask of chains 63 to 32
-0x38    SIG_DATA         special undefined     run     signature ring access
-0x3C    EXPECTED         RW      0             yes     expected signature
-0x40    FAIL_INFO        RO      0             no      fail map and first failing window
-0x44    MISR             RO      0             no      current MISR value
-======  ===============  ======  ============  ======  ==============================
+======  ===============  =======  ============  ======  ==============================
+Offset  Name             Access   Reset         Config  Contents
+======  ===============  =======  ============  ======  ==============================
+0x00    ID               RO       0x4D4C4201    no      block identifier and version
+0x04    CONFIG           RO       build         no      build parameters
+0x08    CTRL             RW       0             yes     run options
+0x0C    CMD              WO       0             no      START, ABORT, ARM
+0x10    STATUS           RO/W1C   0             no      run state and result
+0x14    IRQ_EN           RW       0             no      interrupt enables
+0x18    SEED             RW       0             set     PRPG seed
+0x1C    CHAIN_LENGTH     RW       MAX_CHAIN_L.  yes     shifts per load, L
+0x20    WINDOW_COUNT     RW       1             yes     windows per run, W
+0x24    WINDOW_PATTERNS  RW       1             yes     patterns per window, P
+0x28    SE_SETTLE        RW       2             yes     scan-enable settle, S
+0x2C    WEIGHT           RW       0             yes     weight code per chain group
+0x30    MASK_NEXT0       RW       0             set     X-mask of chains 31 to 0
+0x34    MASK_NEXT1       RW       0             set     X-mask of chains 63 to 32
+0x38    SIG_DATA         special  undefined     run     signature ring access
+0x3C    EXPECTED         RW       0             yes     expected signature
+0x40    FAIL_INFO        RO       0             no      fail map and first failing window
+0x44    MISR             RO       0             no      current MISR value
+======  ===============  =======  ============  ======  ==============================
 
 "Set" marks SEED and MASK_NEXT, whose writes are refused while the next
 window set is held (STATUS.ARMED, or from an accepted START until the entry
@@ -443,7 +443,7 @@ After an accepted START with a good configuration the controller raises
 ``quiesce_req`` and waits for ``quiesce_ack`` (two-flop synchronized). It
 then sets ``isolate``. The last free-running core_clk pulse is at the clk
 edge after the one at which isolate rises. The controller loads the PRPG
-from SEED, loads the active mask from MASK_NEXT, clears the MISR, sets
+from SEED (in production-scan mode it clears the PRPG instead, section 9), loads the active mask from MASK_NEXT, clears the MISR, sets
 STATUS.RELOADED, releases the next-window set and, with WINDOW_SIG_EN,
 rotates the ring 16 - W times. The first load begins at most 24 cycles
 after isolate is set.
@@ -548,7 +548,8 @@ Abort
 -----
 
 An abort is taken as follows. In every row except the first two, CODE is
-ABORTED when the exit sequence ends.
+ABORTED when the exit sequence ends. Once the exit sequence begins, core_clk runs
+free within 8 cycles.
 
 =================================  ===========================================
 Phase                              Action

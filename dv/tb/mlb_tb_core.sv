@@ -106,7 +106,11 @@ module mlb_tb_core #(
   // Scan path and fault injection
   // ==========================================================================
   // Shift moves every row of cells one cell towards scan_out.
-  assign shift_d = {cell_q[NUM_CELLS-NUM_CHAINS-1:0], scan_in};
+  if (CHAIN_LENGTH > 1) begin : g_shift_rows
+    assign shift_d = {cell_q[NUM_CELLS-NUM_CHAINS-1:0], scan_in};
+  end else begin : g_shift_single
+    assign shift_d = scan_in;
+  end
 
   // A fault address outside the array hits no cell.
   assign fault_valid = fault_enable

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the top-level cocotb tests
+# =============================================================================
+
+import argparse
+import json
+import os
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+import zlib
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+BUILD = ROOT / "build" / "tests"
+
+# =============================================================================
+# Configurations
+# =============================================================================
+
+CONFIGS = {
+    "default": dict(NUM_CHAINS=32, MAX_CHAIN_LENGTH=1024, CHAIN_LENGTH=4, WIDTH=16, NUM_FUNC_IN=32,
+                    NUM_FUNC_OUT=32, PAR_PORT_EN=1, WINDOW_SIG_EN=1, EDT_EN=1),
+    "short":   dict(NUM_CHAINS=8, MAX_CHAIN_LENGTH=16, CHAIN_LENGTH=1, WIDTH=1, NUM_FUNC_IN=8,
+                    NUM_FUNC_OUT=8, PAR_PORT_EN=0, WINDOW_SIG_EN=1, EDT_EN=1),
+    "two":     dict(NUM_CHAINS=8, MAX_CHAIN_LENGTH=8, CHAIN_LENGTH=2, WIDTH=2, NUM_FUNC_IN=8,
+                    NUM_FUNC_OUT=8, PAR_PORT_EN=1, WINDOW_SIG_EN=1, EDT_EN=0),
+    "long":    dict(NUM_CHAINS=8, MAX_CHAIN_LENGTH=64, CHAIN_LENGTH=16, WIDTH=16, NUM_FUNC_IN=32,
+                    NUM_FUNC_OUT=32, PAR_PORT_EN=1, WINDOW_SIG_EN=0, EDT_EN=1),
+}
+
+TESTS = {
+    "default": [
+        "test_racc_run_good", "test_racc_run_fault", "test_patterns_128", "test_last_cell_fault",
+        "test_ring_partial_rewrite", "test_reload_arm", "test_no_mask_x_known", "test_back_to_back",
+        "test_run_after_abort", "test_abort_phases", "test_racc_poll_pending", "test_racc_during_reset",
+        "test_racc_errors", "test_reset_mid_load", "test_reset_quiesce_wait", "test_reset_core_reset_wait",
+        "test_apb_first_cycle_after_reset", "test_abort_before_quiesce_ack", "test_start_after_done_slow_ack",
+        "test_pattern_overhead", "test_capture_shape", "test_config_errors", "test_access_errors",
+        "test_random_apb", "test_wrck_stop_run", "test_select_wir_drop", "test_reset_mid_capture",
+        "test_racc_reset_sweep", "test_wrstn_first_access", "test_ring_push_collision",
+    ],
+    "short": ["test_last_cell_fault", "test_pattern_overhead", "test_capture_shape", "test_back_to_back",
+              "test_config_errors"],
+    "two": ["test_last_cell_fault", "test_capture_shape", "test_config_errors"],
+    "long": ["test_last_cell_fault", "test_back_to_back", "test_config_errors", "test_access_errors",
+             "test_random_apb"],
+}
+
+# Warnings that stay non-fatal, each for a reason outside the design under test.
+WAIVERS = {
+    # Verilator renames a signal that matches a C++ name (abort); simulation is unaffected.
+    "SYMRSVDWORD": "signal named like a C++ library function",
+}
+
+HARNESS_PARAMETERS = ("NUM_CHAINS", "MAX_CHAIN_LENGTH", "CHAIN_LENGTH", "WIDTH", "NUM_FUNC_IN", "NUM_FUNC_OUT",
+                      "PAR_PORT_EN", "WINDOW_SIG_EN", "EDT_EN")
+
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+def sources():
+    rtl = ROOT / "rtl"
+    packages = [rtl / "mlb_pkg.sv", rtl / "mlb_taps_pkg.sv"]
+    interfaces = sorted(rtl.glob("mlb_*_if.sv"))
+    units = sorted(p for p in rtl.glob("mlb_*.sv") if p not in packages and p not in interfaces)
+    checkers = sorted((rtl / "sva").glob("*.sv"))
+    testbench = [ROOT / "dv" / "tb" / "mlb_tb_core.sv", ROOT / "dv" / "tb" / "mlb_tb_top.sv"]
+    return packages + interfaces + units + checkers + testbench
+
+
+def build(runner, name):
+    params = CONFIGS[name]
+    build_args = ["--assert"]
+    for warning in WAIVERS:
+        build_args.append(f"-Wno-{warning}")
+    runner.build(
+        sources=sources(),
+        hdl_toplevel="mlb_tb_top",
+        parameters={key: params[key] for key in HARNESS_PARAMETERS},
+        build_args=build_args,
+        build_dir=BUILD / name,
+        timescale=("1ns", "1ps"),
+        always=True,
+        log_file=BUILD / name / "build.log",
+    )
+
+
+def run_test(runner, name, test):
+    params = CONFIGS[name]
+    seed = zlib.crc32(f"{name}:{test}".encode()) & 0x7FFFFFFF
+    test_dir = BUILD / name / test
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    started = time.monotonic()
+    try:
+        runner.test(
+            test_module="test_top",
+            hdl_toplevel="mlb_tb_top",
+            hdl_toplevel_lang="verilog",
+            testcase=test,
+            seed=seed,
+            build_dir=BUILD / name,
+            test_dir=test_dir,
+            results_xml=str(results),
+            extra_env={"MLB_CONFIG": name, "MLB_PARAMS": json.dumps(params)},
+            log_file=test_dir / "sim.log",
+        )
+    except Exception as error:  # the simulator itself failed
+        return "ERROR", time.monotonic() - started, str(error)
+    elapsed = time.monotonic() - started
+    if not results.exists():
+        return "ERROR", elapsed, "no results file"
+    cases = ElementTree.parse(results).getroot().iter("testcase")
+    verdict, message = "ERROR", "test not found in results"
+    for case in cases:
+        if case.get("name", "").endswith(test):
+            failure = case.find("failure")
+            error = case.find("error")
+            if failure is None and error is None:
+                verdict, message = "PASS", ""
+            else:
+                node = failure if failure is not None else error
+                verdict, message = "FAIL", (node.get("message") or node.text or "").strip()
+    return verdict, elapsed, message
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the top-level tests")
+    parser.add_argument("--config", action="append", choices=sorted(CONFIGS), help="configuration to run")
+    parser.add_argument("--test", action="append", help="test name to run")
+    parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    args = parser.parse_args()
+
+    sys.path.insert(0, str(HERE))
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
+    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
+
+    configs = args.config or list(CONFIGS)
+    rows = []
+    for name in configs:
+        tests = [t for t in TESTS[name] if not args.test or t in args.test]
+        if not tests:
+            continue
+        runner = get_runner("verilator")
+        if not args.no_build:
+            started = time.monotonic()
+            (BUILD / name).mkdir(parents=True, exist_ok=True)
+            try:
+                build(runner, name)
+            except Exception as error:
+                for test in tests:
+                    rows.append((name, test, "ERROR", 0.0, f"build failed: {error}"))
+                continue
+            print(f"built {name} in {time.monotonic() - started:.0f} s", flush=True)
+        for test in tests:
+            verdict, elapsed, message = run_test(runner, name, test)
+            rows.append((name, test, verdict, elapsed, message))
+            print(f"{verdict:5} {name:8} {test} ({elapsed:.1f} s)", flush=True)
+
+    print()
+    print(f"{'Config':8}  {'Test':34}  {'Result':6}  {'Time':>7}")
+    print(f"{'-' * 8}  {'-' * 34}  {'-' * 6}  {'-' * 7}")
+    for name, test, verdict, elapsed, message in rows:
+        print(f"{name:8}  {test:34}  {verdict:6}  {elapsed:6.1f}s")
+    failed = [row for row in rows if row[2] != "PASS"]
+    print(f"\n{len(rows) - len(failed)} passed, {len(failed)} failed")
+    for name, test, verdict, _, message in failed:
+        first_line = message.splitlines()[0] if message else ""
+        print(f"  {name}/{test}: {first_line[:300]}")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
