@@ -1,0 +1,600 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draws and runs the planted RTL faults
+# =============================================================================
+"""Mutation testing of the RTL units.
+
+    python3 scripts/mutants.py draw --count 30 --units mlb_wsp mlb_wbr ...
+    python3 scripts/mutants.py draw --add --count 4 --units mlb_edt
+    python3 scripts/mutants.py run [--unit U] [--id N]
+
+A draw appends rows to dv/mutants/mutants.tsv and never edits a row that is
+already there. A run applies each row to its own copy of the tree under
+build/mutants/<id>/ and runs the row's catching test in that copy.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+COPIED = ("rtl", "dv", "scripts", "sw")
+MAX_JOBS = 2
+TIMEOUT_SECONDS = 600
+
+COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "runner", "build", "test", "state")
+TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under build/mutants, "
+              "never in the product RTL.")
+
+# =============================================================================
+# Units
+# =============================================================================
+
+UNITS = {
+    "mlb_wsp":  ("rtl/mlb_wsp.sv",),
+    "mlb_wbr":  ("rtl/mlb_wbr.sv", "rtl/mlb_wbr_cell.sv"),
+    "mlb_prpg": ("rtl/mlb_prpg.sv",),
+    "mlb_cmp":  ("rtl/mlb_cmp.sv",),
+    "mlb_occ":  ("rtl/mlb_occ.sv",),
+    "mlb_seq":  ("rtl/mlb_seq.sv", "rtl/mlb_sig_ring.sv"),
+    "mlb_regs": ("rtl/mlb_regs.sv", "rtl/mlb_regs_racc.sv"),
+    "mlb_edt":  ("rtl/mlb_edt.sv",),
+}
+
+# runner and build a new row starts with, its test is named by hand
+DEFAULT_BENCH = {
+    "mlb_wsp":  ("dv/unit/wsp/run_wsp.py", "par"),
+    "mlb_wbr":  ("dv/unit/wsp/run_wsp.py", "par"),
+    "mlb_prpg": ("dv/tests/run_tests.py", "default"),
+    "mlb_cmp":  ("dv/tests/run_tests.py", "default"),
+    "mlb_occ":  ("dv/unit/seq/run_seq.py", "default"),
+    "mlb_seq":  ("dv/unit/seq/run_seq.py", "default"),
+    "mlb_regs": ("dv/unit/regs/run_regs.py", "default"),
+    "mlb_edt":  ("dv/tests/run_tests.py", "default"),
+}
+
+# =============================================================================
+# Line classes
+# =============================================================================
+# A logic line is control when it is a branch condition or a case selector,
+# holds a ?: select, or assigns anything outside DATA_SIGNALS (FSM state,
+# counters, flags, enables, strobes, handshakes). It is data when it assigns
+# one of the value-carrying signals below (patterns, signatures, masks, seeds,
+# register contents, read data, shift data).
+
+DATA_SIGNALS = {
+    "rtl/mlb_wsp.sv": {"wir", "racc_status", "racc_shift", "racc.write", "racc.addr", "racc.wdata", "wso",
+                       "wby", "wrap.wbr_si"},
+    "rtl/mlb_wbr.sv": {"cell_cfi", "cell_si", "serial_in", "cell_forced_value", "core_func_in", "soc_func_out",
+                       "wrap.wbr_so", "wpo"},
+    "rtl/mlb_wbr_cell.sv": {"so", "update_q", "cfo"},
+    "rtl/mlb_prpg.sv": {"injected", "advanced", "state_next", "state", "scan_in", "shifted", "first", "second",
+                        "wrap.run_bits", "code", "and_first", "and_second", "or_first"},
+    "rtl/mlb_cmp.sv": {"mask", "unmasked", "observed", "lines", "dp.lines", "misr_next", "misr", "dp.misr"},
+    "rtl/mlb_occ.sv": set(),
+    "rtl/mlb_seq.sv": {"check_code", "code", "reference", "ring_tail", "fail_map", "first_fail", "fail_index",
+                       "ring_head", "regs.ring_head", "regs.code", "regs.fail_map", "regs.first_fail"},
+    "rtl/mlb_sig_ring.sv": {"words", "head"},
+    "rtl/mlb_regs.sv": {"access_wdata", "read_data", "read_word", "prdata", "seed", "chain_length",
+                        "window_count", "window_patterns", "settle", "weight", "mask_low", "mask_high",
+                        "expected", "irq_enable", "irq_enable_next", "ctrl_reload", "ctrl_mode", "dp.mask_next",
+                        "regs.ring_wdata", "regs.chain_length", "regs.window_count", "regs.window_patterns",
+                        "regs.settle", "regs.reload", "regs.mode", "regs.expected", "dp.seed", "dp.weight"},
+    "rtl/mlb_regs_racc.sv": {"racc.rdata", "racc.error"},
+    "rtl/mlb_edt.sv": set(),
+}
+
+SKIPPED_START = re.compile(
+    r"^(module|endmodule|import|parameter|localparam|typedef|input|output|inout|logic|wire|reg|bit|int|"
+    r"genvar|always_ff|always_comb|always_latch|begin|endcase|endgenerate|end\b(?!\s+else\s+if)|for\s*\(|"
+    r"\$error|\.|\)|\}|`)")
+DECLARATION = re.compile(r"^\w+\s+\w+\s*;$")
+INSTANCE = re.compile(r"^mlb_\w+\s+(#\s*\(.*)?(u_\w+)?\s*\(?$|^mlb_\w+\s+u_\w+\s*\($")
+CONDITION = re.compile(r"^((end\s+)?else\s+)?if\s*\(|^(unique\s+)?case\s*\(")
+GENERATE = re.compile(r"begin\s*:\s*g_\w+\s*$")
+LABEL = re.compile(r"^(\w+|default)\s*:\s+(?=\S)")
+TARGET = re.compile(r"^(?:assign\s+)?([\w.]+)(?:\[[^\]]*\])*\s*(?:<=|\|=|\^=|&=|=)(?!=)")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def logic_lines(path):
+    """Yields (line number, text, class) for every logic line of a file."""
+    lines = (ROOT / path).read_text().splitlines()
+    data = DATA_SIGNALS.get(path, set())
+    in_comment = False
+    skip_until = None
+    statement = None
+    depth = 0
+
+    for number, raw in enumerate(lines, start=1):
+        text = strip_comment(raw).strip()
+
+        if in_comment:
+            if "*/" in text:
+                in_comment = False
+            continue
+        if text.startswith("/*"):
+            in_comment = "*/" not in text
+            continue
+        if not text:
+            continue
+
+        # module header, instances, typedefs and multi-line declarations
+        if skip_until is not None:
+            if skip_until(text):
+                skip_until = None
+            continue
+        if text.startswith("module"):
+            skip_until = lambda t: t == ");"
+            continue
+        if INSTANCE.match(text):
+            skip_until = lambda t: t == ");"
+            continue
+        if text.startswith("typedef"):
+            if not ("}" in text and text.endswith(";")):
+                skip_until = lambda t: t.startswith("}") and t.endswith(";")
+            continue
+        if text.startswith(("localparam", "parameter", "logic", "wire")) and not text.endswith(";"):
+            skip_until = lambda t: t.endswith(";")
+            continue
+
+        # continuation of a condition or an assignment
+        if statement is not None:
+            kind, target = statement
+            if kind == "condition":
+                depth += text.count("(") - text.count(")")
+                if depth <= 0:
+                    statement = None
+                yield number, raw, "control"
+            else:
+                if text.endswith(";"):
+                    statement = None
+                if "unused_" in target:
+                    continue
+                yield number, raw, classify(text, target, data)
+            continue
+
+        if GENERATE.search(text) or text.startswith(("end else begin", "default: begin")):
+            continue
+        if SKIPPED_START.match(text) or DECLARATION.match(text):
+            continue
+
+        body = LABEL.sub("", text, count=1) if not CONDITION.match(text) else text
+        if body.endswith("begin") and LABEL.match(text) and not CONDITION.match(body):
+            continue
+
+        if CONDITION.match(body):
+            depth = body.count("(") - body.count(")")
+            if depth > 0:
+                statement = ("condition", "")
+            yield number, raw, "control"
+            continue
+
+        match = TARGET.match(body)
+        if not match:
+            continue
+        target = match.group(1)
+        if not body.endswith(";"):
+            statement = ("assign", target)
+        if "unused_" in target:
+            continue
+        yield number, raw, classify(body, target, data)
+
+
+def classify(text, target, data):
+    if "?" in text:
+        return "control"
+    return "data" if target in data else "control"
+
+
+# =============================================================================
+# Operators
+# =============================================================================
+# Each operator returns every one-line rewrite it can make of the code part
+# of a line. The order of this list is fixed.
+
+def swap_token(pattern, replacement):
+    def apply(code):
+        return [code[:m.start()] + replacement(m.group(0)) + code[m.end():] for m in re.finditer(pattern, code)]
+    return apply
+
+
+def invert_condition(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return []
+    start = match.end() - 1
+    level = 0
+    for index in range(start, len(code)):
+        level += {"(": 1, ")": -1}.get(code[index], 0)
+        if level == 0:
+            return [code[:start + 1] + "!(" + code[start + 1:index] + ")" + code[index:]]
+    return []
+
+
+def drop_negation(code):
+    return [code[:m.start()] + code[m.start() + 1:] for m in re.finditer(r"(?<![!=<>])[!~](?=[\w(])", code)]
+
+
+def drop_term(code):
+    """Removes the right operand of a binary AND or OR when it is a plain term."""
+    term = r"[!~]?[\w.']+(?:\[[^\]]*\])*"
+    results = []
+    for m in re.finditer(r"\s(\|\||&&|\||&)\s(" + term + r")(?=\s*(?:[);?]|&&|\|\||[|&]|$))", code):
+        results.append(code[:m.start()] + code[m.end():])
+    return results
+
+
+def swap_arms(code):
+    arm = r"[\w.']+(?:\[[^\]]*\])*"
+    results = []
+    for m in re.finditer(r"\?\s*(" + arm + r")\s*:\s*(" + arm + r")", code):
+        first, second = m.group(1), m.group(2)
+        results.append(code[:m.start()] + f"? {second} : {first}" + code[m.end():])
+    return results
+
+
+OPERATORS = (
+    ("invert_condition", invert_condition),
+    ("drop_negation", drop_negation),
+    ("and_or_logical", swap_token(r"&&|\|\|", lambda t: "||" if t == "&&" else "&&")),
+    ("and_or_bitwise", swap_token(r"(?<=\s)[&|](?=\s)", lambda t: "|" if t == "&" else "&")),
+    ("eq_ne", swap_token(r"==|!=", lambda t: "!=" if t == "==" else "==")),
+    ("lt_le", swap_token(r"(?<=\s)(>=|>|<)(?=\s)", lambda t: {">=": ">", ">": ">=", "<": "<="}[t])),
+    ("const_bit", swap_token(r"1'b[01]", lambda t: "1'b1" if t == "1'b0" else "1'b0")),
+    ("const_fill", swap_token(r"(?<![\w'])'[01](?![\w])", lambda t: "'1" if t == "'0" else "'0")),
+    ("xor_to_or", swap_token(r"(?<=\s)\^(?=\s)", lambda t: "|")),
+    ("off_by_one", swap_token(r"[+-] 1'b1", lambda t: t[0] + " 2'd2")),
+    ("drop_term", drop_term),
+    ("swap_arms", swap_arms),
+)
+
+
+def mutations(raw):
+    """Maps operator name to the rewritten lines it can make of one line."""
+    indent = raw[:len(raw) - len(raw.lstrip())]
+    code = raw.strip()
+    comment = ""
+    if "//" in code:
+        code, comment = code.split("//", 1)
+        code = code.rstrip()
+        comment = "  //" + comment
+    # the leading space lets a continuation line's first operator match
+    code = " " + code
+    found = {}
+    for name, operator in OPERATORS:
+        rewrites = [r.strip() for r in operator(code) if r != code]
+        if rewrites:
+            found[name] = [indent + r + comment for r in rewrites]
+    return found
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+def read_table():
+    rows = []
+    if not TABLE.exists():
+        return rows
+    for text in TABLE.read_text().splitlines():
+        if not text or text.startswith("#") or text.startswith("id\t"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"{TABLE}: row has {len(fields)} fields, expected {len(COLUMNS)}: {text}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def append_rows(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    if not TABLE.exists():
+        TABLE.write_text(TABLE_NOTE + "\n" + "\t".join(COLUMNS) + "\n")
+    with TABLE.open("a") as handle:
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+# =============================================================================
+# Draw
+# =============================================================================
+
+def shuf(items, count):
+    """Picks count items with the shuf command."""
+    if count <= 0 or not items:
+        return []
+    listing = "".join(f"{index}\n" for index in range(len(items)))
+    picked = subprocess.run(["shuf", "-n", str(count)], input=listing, capture_output=True, text=True,
+                            check=True).stdout.split()
+    return [items[int(index)] for index in picked]
+
+
+def largest_remainder(total, weights, low, high):
+    """Splits total in proportion to weights within per-key bounds."""
+    weight_sum = sum(weights.values()) or 1
+    ideal = {key: total * weight / weight_sum for key, weight in weights.items()}
+    share = {key: min(max(int(ideal[key]), low[key]), high[key]) for key in weights}
+    while sum(share.values()) < total:
+        open_keys = [key for key in share if share[key] < high[key]]
+        if not open_keys:
+            raise SystemExit("not enough candidate lines for the requested count")
+        key = max(open_keys, key=lambda k: ideal[k] - share[k])
+        share[key] += 1
+    while sum(share.values()) > total:
+        key = min((k for k in share if share[k] > low[k]), key=lambda k: ideal[k] - share[k])
+        share[key] -= 1
+    return share
+
+
+def draw(args):
+    rows = read_table()
+    drawn_units = {row["unit"] for row in rows}
+    if rows and not args.add:
+        raise SystemExit("the table already has rows: use --add with units that have none")
+    again = sorted(set(args.units) & drawn_units)
+    if again:
+        raise SystemExit(f"already drawn, refusing to draw again: {', '.join(again)}")
+    unknown = sorted(set(args.units) - set(UNITS))
+    if unknown:
+        raise SystemExit(f"unknown units: {', '.join(unknown)}")
+
+    # candidate pools
+    pools = {}
+    logic_count = {}
+    for unit in args.units:
+        pools[unit] = {"control": [], "data": []}
+        logic_count[unit] = 0
+        for path in UNITS[unit]:
+            for number, raw, line_class in logic_lines(path):
+                logic_count[unit] += 1
+                if mutations(raw):
+                    pools[unit][line_class].append((path, number, raw))
+
+    # shares per unit, then control lines per unit
+    candidates = {u: len(pools[u]["control"]) + len(pools[u]["data"]) for u in args.units}
+    share = largest_remainder(args.count, logic_count, {u: min(1, candidates[u]) for u in args.units},
+                              candidates)
+    control_total = (args.count + 1) // 2
+    low = {u: max(0, share[u] - len(pools[u]["data"])) for u in args.units}
+    high = {u: min(share[u], len(pools[u]["control"])) for u in args.units}
+    weights = {u: share[u] * len(pools[u]["control"]) / max(1, candidates[u]) for u in args.units}
+    control = largest_remainder(control_total, weights, low, high)
+
+    # lines, then one operator and one site per line
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    new_rows = []
+    for unit in args.units:
+        runner, build = DEFAULT_BENCH[unit]
+        for line_class, count in (("control", control[unit]), ("data", share[unit] - control[unit])):
+            for path, number, raw in shuf(pools[unit][line_class], count):
+                found = mutations(raw)
+                operator = shuf([name for name, _ in OPERATORS if name in found], 1)[0]
+                new_text = shuf(found[operator], 1)[0]
+                new_rows.append({
+                    "id": next_id, "unit": unit, "file": path, "line": number, "class": line_class,
+                    "operator": operator, "old": raw.strip(), "new": new_text.strip(),
+                    "runner": runner, "build": build, "test": "-", "state": "active",
+                })
+                next_id += 1
+
+    append_rows(new_rows)
+    print(f"{'unit':10} {'logic':>5} {'rows':>4} {'control':>7}")
+    for unit in args.units:
+        print(f"{unit:10} {logic_count[unit]:5} {share[unit]:4} {control[unit]:7}")
+    print(f"appended {len(new_rows)} rows to {TABLE}")
+
+
+# =============================================================================
+# Run
+# =============================================================================
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "sim_build", "*.pyc", "results.xml")
+    for name in COPIED:
+        if (ROOT / name).exists():
+            shutil.copytree(ROOT / name, destination / name, ignore=ignore)
+
+
+def plant(row, destination):
+    """Applies the row to the copy, or returns why it cannot."""
+    path = destination / row["file"]
+    if not path.exists():
+        return "line gone"
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def test_command(row, tree):
+    runner = tree / row["runner"]
+    env = dict(os.environ)
+    python_bin = str(Path(sys.executable).parent)
+    env["PATH"] = python_bin + os.pathsep + env.get("PATH", "")
+    env["TMPDIR"] = "/tmp"
+    test = row["test"]
+    if runner.name == "run_tests.py":
+        return [sys.executable, str(runner), "--config", row["build"], "--test", test], env
+    env["TESTCASE"] = test
+    env["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(test)}$"
+    return [sys.executable, str(runner), row["build"]], env
+
+
+def test_verdict(tree, test):
+    """Reads the result of one test from the result files in the copy."""
+    verdict = None
+    for results in (tree / "build").rglob("*.xml"):
+        try:
+            root = ElementTree.parse(results).getroot()
+        except ElementTree.ParseError:
+            continue
+        for case in root.iter("testcase"):
+            if case.get("name", "").split(".")[-1] != test:
+                continue
+            if case.find("skipped") is not None:
+                verdict = verdict or "skipped"
+            elif case.find("failure") is not None or case.find("error") is not None:
+                verdict = "failed"
+            else:
+                verdict = verdict if verdict == "failed" else "passed"
+    return verdict
+
+
+def run_test(row, tree):
+    """Runs the row's test in a prepared copy and names the outcome."""
+    command, env = test_command(row, tree)
+    log = tree / "run.log"
+    started = time.monotonic()
+    try:
+        with log.open("w") as handle:
+            subprocess.run(command, cwd=tree, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                           timeout=TIMEOUT_SECONDS, start_new_session=True)
+    except subprocess.TimeoutExpired:
+        return "timeout", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    verdict = test_verdict(tree, row["test"])
+    if verdict is None:
+        text = log.read_text(errors="replace")
+        if "%Error" in text or "CalledProcessError" in text or "build failed" in text:
+            return "build error", elapsed
+        return "no result", elapsed
+    return verdict, elapsed
+
+
+def bench_key(row):
+    return row["runner"], row["build"], row["test"]
+
+
+def run_baseline(row):
+    key = bench_key(row)
+    tree = WORK / "baseline" / re.sub(r"[^\w]+", "_", "_".join(key)).strip("_")
+    copy_tree(tree)
+    verdict, elapsed = run_test(row, tree)
+    return key, verdict, elapsed
+
+
+def run_mutant(row):
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    problem = plant(row, tree)
+    if problem:
+        return row["id"], problem, 0.0
+    verdict, elapsed = run_test(row, tree)
+    outcome = {"failed": "killed", "passed": "survived"}.get(verdict, verdict)
+    return row["id"], outcome, elapsed
+
+
+def run(args):
+    rows = read_table()
+    if args.unit:
+        rows = [row for row in rows if row["unit"] == args.unit]
+    if args.id is not None:
+        rows = [row for row in rows if int(row["id"]) == args.id]
+    if not rows:
+        raise SystemExit("no rows selected")
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    results = {}
+    runnable = []
+    for row in rows:
+        if row["test"] in ("", "-"):
+            results[row["id"]] = ("no test named", 0.0)
+        elif not (ROOT / row["runner"]).exists():
+            results[row["id"]] = ("not run: runner missing", 0.0)
+        else:
+            runnable.append(row)
+
+    # every catching test must pass on the unchanged tree first
+    jobs = min(MAX_JOBS, max(1, args.jobs))
+    keys = {}
+    for row in runnable:
+        keys.setdefault(bench_key(row), row)
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for key, verdict, elapsed in pool.map(run_baseline, keys.values()):
+            baseline[key] = verdict
+            print(f"baseline {verdict:8} {' '.join(key)} ({elapsed:.0f} s)", flush=True)
+
+    ready = []
+    for row in runnable:
+        if baseline[bench_key(row)] != "passed":
+            results[row["id"]] = (f"not run: test {baseline[bench_key(row)]} unchanged", 0.0)
+        else:
+            ready.append(row)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for identifier, outcome, elapsed in pool.map(run_mutant, ready):
+            results[identifier] = (outcome, elapsed)
+            print(f"mutant {identifier:>3} {outcome} ({elapsed:.0f} s)", flush=True)
+
+    # summary
+    summary = WORK / "results.tsv"
+    print()
+    print(f"{'id':>3}  {'unit':9} {'class':7} {'operator':17} {'test':36} {'state':8} {'result'}")
+    failing = []
+    with summary.open("w") as handle:
+        handle.write("id\tunit\tclass\toperator\ttest\tstate\tresult\n")
+        for row in rows:
+            outcome, _ = results[row["id"]]
+            state = row["state"].split(":")[0]
+            print(f"{row['id']:>3}  {row['unit']:9} {row['class']:7} {row['operator']:17} "
+                  f"{row['test']:36} {state:8} {outcome}")
+            handle.write("\t".join([row["id"], row["unit"], row["class"], row["operator"], row["test"],
+                                    state, outcome]) + "\n")
+            if row["state"] == "active" and outcome != "killed" and not outcome.startswith("not run: runner"):
+                failing.append(row["id"])
+    killed = sum(1 for outcome, _ in results.values() if outcome == "killed")
+    print(f"\n{killed} killed of {len(rows)}")
+    if failing:
+        print(f"active mutants not killed: {', '.join(failing)}")
+    return 1 if failing else 0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw and run RTL mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
+    draw_parser.add_argument("--count", type=int, required=True, help="number of rows to draw")
+    draw_parser.add_argument("--units", nargs="+", required=True, choices=sorted(UNITS), help="units to draw from")
+    draw_parser.add_argument("--add", action="store_true", help="add rows for units not yet in the table")
+
+    run_parser = commands.add_parser("run", help="run every selected row against its test")
+    run_parser.add_argument("--unit", help="only the rows of this unit")
+    run_parser.add_argument("--id", type=int, help="only this row")
+    run_parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants run at once, at most 2")
+
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
