@@ -113,7 +113,7 @@ Reset of one domain
 
 ``rst_n`` is synchronized to clk inside the block and takes effect two clk
 cycles after it changes. ``WRSTN`` is synchronous to WRCK, and in addition
-it clears the wrapper mode and the register-access request without any WRCK
+it clears the WIR, the wrapper mode and the register-access request without any WRCK
 edge. WRSTN must be low at power-up.
 
 The table gives the effect of each reset alone.

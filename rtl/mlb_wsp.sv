@@ -50,7 +50,9 @@ module mlb_wsp
   mode_t                 mode_next;
   mode_t                 mode;
 
-  always_ff @(posedge wrck) begin
+  // The shift stage also clears without a clock. Otherwise an UpdateWR as
+  // the first WRCK edge after key-on would decode its power-up value.
+  always_ff @(posedge wrck or negedge wrstn) begin
     if (!wrstn) begin
       wir <= WIR_BYPASS;
     end else if (select_wir && capture_wr) begin

@@ -39,6 +39,8 @@ module mlb_occ_chk
   logic                    launch;
   logic                    launch_q;
   logic [SETTLE_WIDTH-1:0] low_ticks;
+  logic [1:0]              low_pulses;
+  logic [2:0]              pulse_age;
 
   assign launch = gate_enable && !gate_q && !core_scan_en && owned && owned_q;
 
@@ -48,6 +50,8 @@ module mlb_occ_chk
       owned_q   <= 1'b0;
       launch_q  <= 1'b0;
       low_ticks <= LOW_SATURATED;
+      low_pulses <= '0;
+      pulse_age <= '1;
     end else begin
       gate_q   <= gate_enable;
       owned_q  <= owned;
@@ -57,6 +61,16 @@ module mlb_occ_chk
       end else if (low_ticks != LOW_SATURATED) begin
         low_ticks <= low_ticks + 1'b1;
       end
+      if (!owned || core_scan_en) begin
+        low_pulses <= '0;
+      end else if (gate_enable && low_pulses != '1) begin
+        low_pulses <= low_pulses + 1'b1;
+      end
+      if (gate_enable) begin
+        pulse_age <= 3'd1;
+      end else if (pulse_age != '1) begin
+        pulse_age <= pulse_age + 1'b1;
+      end
     end
   end
 
@@ -64,7 +78,17 @@ module mlb_occ_chk
   // Launch and capture
   // ==========================================================================
   capture_follows_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |=> gate_enable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch |=> gate_enable && owned && !core_scan_en);
+
+  capture_pair_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owned && !core_scan_en && gate_enable |->
+      low_pulses == 2'd0 || (low_pulses == 2'd1 && launch_q));
+
+  shift_pulse_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_scan_en && gate_enable |-> pulse_age >= 3'(SHIFT_PERIOD));
 
   no_third_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) launch ##2 owned |-> !gate_enable);

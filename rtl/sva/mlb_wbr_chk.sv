@@ -8,6 +8,7 @@ module mlb_wbr_chk #(
   parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT     = '0
 ) (
   input logic                                wrck,
+  input logic                                wrstn,
   input logic                                isolate,
   input logic                                safe,
   input logic                                extest_in,
@@ -45,11 +46,33 @@ module mlb_wbr_chk #(
   mlb_wbr_outputs_safe :
   assert property (safe |-> soc_func_out == SAFE_OUT);
 
+  mlb_wbr_transparent_in_reset :
+  assert property (!wrstn && !isolate |->
+    core_func_in == soc_func_in && soc_func_out == core_func_out);
+
+  mlb_wbr_extest_out_from_update_rise :
+  assert property (extest_out && !isolate && !safe |->
+    soc_func_out == update_q[NUM_FUNC_IN+NUM_FUNC_OUT-1:NUM_FUNC_IN]);
+
+  mlb_wbr_extest_out_from_update_fall :
+  assert property (@(negedge wrck) extest_out && !isolate && !safe |->
+    soc_func_out == update_q[NUM_FUNC_IN+NUM_FUNC_OUT-1:NUM_FUNC_IN]);
+
   // ==========================================================================
   // Update stage
   // ==========================================================================
   mlb_wbr_update_holds :
   assert property (!wbr_update |=> $stable(update_q));
+
+  mlb_wbr_extest_in_holds :
+  assert property (disable iff (!wrstn)
+    extest_in && !isolate && !safe && !wbr_update ##1 extest_in && !isolate && !safe
+      |-> $stable(core_func_in));
+
+  mlb_wbr_extest_out_holds :
+  assert property (disable iff (!wrstn)
+    extest_out && !isolate && !safe && !wbr_update ##1 extest_out && !isolate && !safe
+      |-> $stable(soc_func_out));
 
 endmodule
 
@@ -59,6 +82,7 @@ bind mlb_wbr mlb_wbr_chk #(
   .SAFE_OUT    (SAFE_OUT)
 ) u_mlb_wbr_chk (
   .wrck         (wrck),
+  .wrstn        (wrstn),
   .isolate      (wrap.isolate),
   .safe         (wrap.safe),
   .extest_in    (wrap.extest_in),

@@ -12,6 +12,7 @@ module mlb_wsp_chk
   input logic                       capture_wr,
   input logic                       update_wr,
   input logic [                5:0] mode,
+  input logic [      WIR_WIDTH-1:0] wir,
   input logic                       req,
   input logic                       ack_sync,
   input logic                       write,
@@ -57,6 +58,11 @@ module mlb_wsp_chk
   mlb_wsp_mode_needs_select_wir :
   assert property (!select_wir |=> $stable(mode) || reset_seen);
 
+  mlb_wsp_functional_update :
+  assert property (wir_update && !(wir inside {WIR_EXTEST_IN, WIR_EXTEST_IN_PAR,
+      WIR_EXTEST_OUT, WIR_EXTEST_OUT_PAR, WIR_ISOLATE_BYPASS})
+    |=> (!extest_in && !extest_out && !safe) || reset_seen);
+
   mlb_wsp_parallel_is_wbr :
   assert property (wbr_parallel |-> wbr_select);
 
@@ -94,6 +100,7 @@ bind mlb_wsp mlb_wsp_chk u_mlb_wsp_chk (
   .capture_wr  (capture_wr),
   .update_wr   (update_wr),
   .mode        (mode),
+  .wir         (wir),
   .req         (racc.req),
   .ack_sync    (ack_sync),
   .write       (racc.write),
