@@ -8,7 +8,7 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top venv synth clean
+.PHONY: all lint elab test test-model test-unit test-top formal synth venv clean
 
 all: lint elab test
 
@@ -46,6 +46,18 @@ test-unit: venv
 
 test-top: venv
 	$(VBIN)/python dv/tests/run_tests.py
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+formal:
+	bash dv/formal/run_formal.sh
+
+# -----------------------------------------------------------------------------
+# Implementation
+# -----------------------------------------------------------------------------
+synth:
+	bash scripts/synth.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,102 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh : ASAP7 synthesis, post-synthesis timing and area tables
+# =============================================================================
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+root=$(pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
+work=${SYNTH_WORK:-$root/build/synth}
+export TMPDIR=/tmp
+
+# variant, file list, hierarchical, top-level parameters
+variants=(
+  "flat_noedt32  rtl/mlb_noedt.f  0  EDT_EN 0"
+  "hier_noedt32  rtl/mlb_noedt.f  1  EDT_EN 0"
+  "flat_noedt64  rtl/mlb_noedt.f  0  EDT_EN 0 NUM_CHAINS 64"
+  "hier_noedt64  rtl/mlb_noedt.f  1  EDT_EN 0 NUM_CHAINS 64"
+  "flat_default  rtl/mlb.f        0  EDT_EN 1"
+  "hier_default  rtl/mlb.f        1  EDT_EN 1"
+)
+
+mkdir -p "$work"
+
+flow() {
+  local variant=$1
+  shift
+  make -f "$flow_home/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$work" \
+    FLOW_VARIANT="$variant" \
+    "$@"
+}
+
+# =============================================================================
+# Post-synthesis timing script
+# =============================================================================
+sta_script=$work/post_synth_sta.tcl
+cat > "$sta_script" <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+set_cmd_units -time ps
+
+puts "### worst per group"
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -fields {fanout} -digits 1
+
+puts "### worst register to register"
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -from [all_registers] -to [all_registers] -fields {fanout} -digits 1
+
+puts "### endpoints"
+report_checks -corner WC -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -format end -digits 1
+
+puts "### hold"
+report_checks -corner BC -path_delay min -group_path_count 1 \
+  -format end -digits 1
+
+puts "### summary"
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+report_tns -digits 1
+
+puts "### setup check"
+check_setup -verbose
+EOF
+
+# =============================================================================
+# Synthesis and timing, one build at a time
+# =============================================================================
+for entry in "${variants[@]}"; do
+  read -r variant file_list hierarchical params <<<"$entry"
+  log=$work/$variant.log
+  echo "synth $variant ($params)"
+
+  flow "$variant" clean_synth >"$log" 2>&1
+  if ! flow "$variant" \
+    MLB_FILE_LIST="$root/$file_list" \
+    SYNTH_HIERARCHICAL="$hierarchical" \
+    VERILOG_TOP_PARAMS="$params" \
+    synth >>"$log" 2>&1; then
+    echo "synthesis of $variant failed, see $log" >&2
+    exit 1
+  fi
+
+  if [[ $variant == flat_* ]]; then
+    if ! flow "$variant" \
+      MLB_FILE_LIST="$root/$file_list" \
+      RUN_SCRIPT="$sta_script" \
+      RUN_LOG_NAME_STEM=post_synth_sta \
+      run >"$work/$variant.sta.log" 2>&1; then
+      echo "timing of $variant failed, see $work/$variant.sta.log" >&2
+      exit 1
+    fi
+  fi
+done
+
+# =============================================================================
+# Tables
+# =============================================================================
+python3 scripts/synth_report.py --work "$work" | tee "$work/synth_report.txt"
