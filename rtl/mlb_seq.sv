@@ -459,10 +459,7 @@ module mlb_seq
       code           <= CODE_NONE;
       lbist_pass     <= 1'b0;
       lbist_fail     <= 1'b0;
-      done_event     <= 1'b0;
     end else begin
-      done_event <= 1'b0;
-
       if (state == SEQ_IDLE && regs.start) begin
         end_abort      <= 1'b0;
         end_seed_error <= 1'b0;
@@ -474,11 +471,9 @@ module mlb_seq
       end
 
       if (state == SEQ_CHECK && check_fail) begin
-        code       <= check_code;
-        done_event <= 1'b1;
+        code <= check_code;
       end else if (state == SEQ_CHECK && regs.abort) begin
-        code       <= CODE_ABORTED;
-        done_event <= 1'b1;
+        code <= CODE_ABORTED;
       end
 
       if (regs.abort && (state == SEQ_QUIESCE || state == SEQ_ENTRY || state == SEQ_ROTATE
@@ -497,7 +492,6 @@ module mlb_seq
       end
 
       if (finish) begin
-        done_event <= 1'b1;
         if (end_seed_error) begin
           code <= CODE_ERR_ZERO_SEED;
         end else if (end_abort) begin
@@ -512,6 +506,10 @@ module mlb_seq
       end
     end
   end
+
+  // DONE is a register in mlb_regs, so the event leads the verdict flops by
+  // one cycle and both become visible at the same edge
+  assign done_event = finish || (state == SEQ_CHECK && (check_fail || regs.abort));
 
   assign regs.idle       = (state == SEQ_IDLE);
   assign regs.done_event = done_event;

@@ -87,7 +87,7 @@ module mlb_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) done_event |=> !done_event);
 
   done_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) done_event |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n) done_event |=> idle);
 
   // ==========================================================================
   // Next-window set

@@ -230,6 +230,12 @@ class Bench:
         else:
             self.dut.expected.value = signatures[-1]
 
+    async def wait_done(self, limit, what):
+        """Wait for the done event and the edge at which the verdict shows."""
+        done = await self.wait_for(lambda mid: mid["done_event"], limit, what)
+        await self.cycles(1)
+        return done
+
     async def run(self, length, windows, patterns, settle, reload=0, mode=0, limit=None):
         """Start a run and wait for its done event, returns the start edge."""
         self.configure(length, windows, patterns, settle, reload, mode)
@@ -237,7 +243,7 @@ class Bench:
         begin = await self.strobe("cmd_start")
         if limit is None:
             limit = 400 + windows * patterns * (4 * length + settle + 2) + 4 * length
-        await self.wait_for(lambda mid: mid["done_event"], limit, "done_event")
+        await self.wait_done(limit, "done_event")
         return begin
 
     # ------------------------------------------------------------------------
@@ -351,8 +357,8 @@ def check_exit(bench, last, end):
     done = bench.edges("done_event", last, end + 1)
     assert len(done) == 1, f"done events {done}"
     assert done[0] > quiesce_off[0]
-    assert not bench.trace[done[0] - 1]["quiesce_ack"], "done before quiesce_ack low"
-    assert bench.trace[done[0]]["idle"]
+    assert not bench.trace[done[0]]["quiesce_ack"], "done before quiesce_ack low"
+    assert bench.trace[done[0] + 1]["idle"]
 
 
 def check_verdict(bench, code, fail_map=0, first_fail=0):
@@ -415,7 +421,7 @@ async def config_errors(dut):
         mode = setting.pop("mode", 0)
         bench.configure(**setting, mode=mode)
         begin = await bench.strobe("cmd_start")
-        done = await bench.wait_for(lambda mid: mid["done_event"], 20, "refused start")
+        done = await bench.wait_done(20, "refused start")
         check_verdict(bench, code)
         for name in ["quiesce_req", "isolate", "core_reset_req", "core_scan_en"]:
             assert not bench.edges(name, begin, done), f"{name} moved on a refused start"
@@ -443,7 +449,7 @@ async def abort_in_quiesce_wait(dut):
     await bench.cycles(6)
     assert not bench.mid["done_event"] and not bench.mid["idle"]
     dut.quiesce_ack.value = 0
-    done = await bench.wait_for(lambda mid: mid["done_event"], 10, "done")
+    done = await bench.wait_done(10, "done")
     check_verdict(bench, CODE_ABORTED)
     assert not bench.edges("isolate", begin, done)
     assert not bench.edges("core_reset_req", begin, done)
@@ -465,7 +471,7 @@ async def abort_in_entry(dut):
         await bench.cycles(delay)
         abort_edge = await bench.strobe("cmd_abort")
         bench.auto_quiesce = True
-        await bench.wait_for(lambda mid: mid["done_event"], 200, "done")
+        await bench.wait_done(200, "done")
         check_verdict(bench, CODE_ABORTED)
         assert bench.rises("isolate", abort_edge - delay - 3, abort_edge)
         assert not bench.edges("core_scan_en", abort_edge - delay - 3, bench.edge)
@@ -487,7 +493,7 @@ async def abort_in_load(dut):
         await bench.wait_for(lambda mid: mid["core_scan_en"], 60, "second load")
         await bench.cycles(4 + offset)
         abort_edge = await bench.strobe("cmd_abort")
-        await bench.wait_for(lambda mid: mid["done_event"], 200, "done")
+        await bench.wait_done(200, "done")
         check_verdict(bench, CODE_ABORTED)
         scan_off = bench.falls("core_scan_en", abort_edge - 1, bench.edge)[0]
         assert scan_off - abort_edge <= ABORT_LIMIT, f"abort took {scan_off - abort_edge} cycles"
@@ -518,7 +524,7 @@ async def abort_in_capture(dut):
         await RisingEdge(dut.clk)
         dut.cmd_abort.value = 0
         abort_edge = bench.now_edge()
-        await bench.wait_for(lambda mid: mid["done_event"], 200, "done")
+        await bench.wait_done(200, "done")
         check_verdict(bench, CODE_ABORTED)
         assert abort_edge == target
         if offset >= -1:
@@ -550,7 +556,7 @@ async def reload_arm_early(dut):
         reload_edge = await bench.wait_for(lambda mid: mid["reload_event"], 200, "reload")
         await bench.cycles(2)
         assert not bench.trace[reload_edge + 1]["armed"]
-    await bench.wait_for(lambda mid: mid["done_event"], 400, "done")
+    await bench.wait_done(400, "done")
     check_verdict(bench, CODE_PASS)
     loads = bench.rises("core_scan_en", begin, bench.edge)
     reseeds = [window * patterns for window in range(1, windows)]
@@ -576,7 +582,7 @@ async def reload_arm_late(dut):
     await bench.cycles(30)
     stall_end = bench.edge
     await bench.strobe("cmd_arm")
-    await bench.wait_for(lambda mid: mid["done_event"], 400, "done")
+    await bench.wait_done(400, "done")
     check_verdict(bench, CODE_PASS)
     loads = bench.rises("core_scan_en", begin, bench.edge)
     assert loads[1] > stall_end
@@ -593,7 +599,7 @@ async def reload_zero_seed(dut):
     await bench.wait_for(lambda mid: mid["core_scan_en"], 100, "load")
     dut.seed_zero.value = 1
     await bench.strobe("cmd_arm")
-    await bench.wait_for(lambda mid: mid["done_event"], 400, "done")
+    await bench.wait_done(400, "done")
     dut.seed_zero.value = 0
     check_verdict(bench, CODE_ERR_ZERO_SEED)
     loads = bench.rises("core_scan_en", begin, bench.edge)
@@ -611,7 +617,7 @@ async def abort_in_boundary_wait(dut):
     await bench.wait_for(lambda mid: not mid["core_scan_en"], 100, "capture")
     await bench.cycles(20)
     abort_edge = await bench.strobe("cmd_abort")
-    await bench.wait_for(lambda mid: mid["done_event"], 200, "done")
+    await bench.wait_done(200, "done")
     check_verdict(bench, CODE_ABORTED)
     first_free = bench.edges("pulse", abort_edge, bench.edge)[0]
     assert first_free - abort_edge <= 2
@@ -629,7 +635,7 @@ async def abort_in_exit(dut):
     await bench.strobe("cmd_start")
     await bench.wait_for(lambda mid: mid["core_reset_req"], 200, "exit")
     await bench.strobe("cmd_abort")
-    await bench.wait_for(lambda mid: mid["done_event"], 200, "done")
+    await bench.wait_done(200, "done")
     check_verdict(bench, CODE_PASS)
     bench.reset_delay = 3
 
@@ -746,7 +752,7 @@ async def edt_session(dut):
     await bench.cycles(30)
     assert not bench.mid["core_scan_en"] and bench.mid["edt_active"] and bench.mid["edt_mode"]
     marker = await bench.strobe("edt_aligned")
-    await bench.wait_for(lambda mid: mid["done_event"], 400, "done")
+    await bench.wait_done(400, "done")
     check_verdict(bench, CODE_PASS)
     loads = bench.rises("core_scan_en", begin, bench.edge)
     assert loads[0] == marker
