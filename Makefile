@@ -37,7 +37,7 @@ elab:
 test: test-model test-unit test-top
 
 test-model: venv
-	$(VBIN)/python -m pytest -q -p no:cacheprovider dv/model
+	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib dv/model
 
 test-unit: venv
 	$(VBIN)/python dv/unit/wsp/run_wsp.py

@@ -675,13 +675,15 @@ Alignment
 
 Let A be the edge at which the session begins. WPO[4] rises at A. The
 tester then drives WPI[4] high for one cycle, so that it is sampled high at
-edge M, with M at least A + 24. WPO[4] falls after edge M, and the first
+edge M, with M at least A + 24. WPO[4] is low from edge M, and the first
 load begins at edge R = M + 1. WPI[4] is ignored after M and outside a
 session.
 
 A marker sampled earlier than A + 24 may start the first load at another
 edge and must not be sent. Until the marker arrives the controller waits
 with core_clk stopped and core_scan_en low, and an abort is taken at once.
+The session, and WPO[4] with it, ends when the exit sequence clears
+``isolate``.
 
 Decompressor
 ------------
@@ -694,7 +696,9 @@ that WPI[3:0] holds at that same edge:
 
 WPI[3:0] is sampled at no other edge, so the tester may change it anywhere
 between two advances. The state is zero before the first shift of the run
-and carries across loads and windows. Chain c receives ps[c] of section 8.2,
+and carries across loads and windows. The first shift of a run
+therefore sends zero on every chain, so a test program must not place a
+care bit of one in cell L - 1 of the first pattern. Chain c receives ps[c] of section 8.2,
 in the scan order of section 7.3. Shift i of a load therefore sends the
 state after i - 1 advances of that load, which depends on every word sent
 before it in the run, those of earlier loads included. The final unload

@@ -45,6 +45,7 @@ module mlb_edt
   // Response fold, line j onto output j mod 4
   // ==========================================================================
   logic [EDT_CHANNELS-1:0] folded;
+  logic [EDT_CHANNELS-1:0] folded_q;
   logic [EDT_CHANNELS-1:0] response;
 
   always_comb begin
@@ -54,8 +55,11 @@ module mlb_edt
     end
   end
 
+  // Two stages centre the tester's strobe window on the MISR sample, so
+  // WPO holds the fold of d_i from edge R+4i-3 through edge R+4i.
   always_ff @(posedge clk) begin
-    response <= {EDT_CHANNELS{live}} & folded;
+    folded_q <= {EDT_CHANNELS{live}} & folded;
+    response <= {EDT_CHANNELS{live}} & folded_q;
   end
 
   // ==========================================================================

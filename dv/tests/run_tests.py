@@ -6,6 +6,7 @@
 import argparse
 import json
 import os
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -31,7 +32,18 @@ CONFIGS = {
                     NUM_FUNC_OUT=8, PAR_PORT_EN=1, WINDOW_SIG_EN=1, EDT_EN=0),
     "long":    dict(NUM_CHAINS=8, MAX_CHAIN_LENGTH=64, CHAIN_LENGTH=16, WIDTH=16, NUM_FUNC_IN=32,
                     NUM_FUNC_OUT=32, PAR_PORT_EN=1, WINDOW_SIG_EN=0, EDT_EN=1),
+    "edt_nopar": dict(NUM_CHAINS=16, MAX_CHAIN_LENGTH=32, CHAIN_LENGTH=8, WIDTH=8, NUM_FUNC_IN=20,
+                      NUM_FUNC_OUT=12, PAR_PORT_EN=0, WINDOW_SIG_EN=1, EDT_EN=1),
+    "fourstate": dict(NUM_CHAINS=32, MAX_CHAIN_LENGTH=1024, CHAIN_LENGTH=4, WIDTH=16, NUM_FUNC_IN=32,
+                      NUM_FUNC_OUT=32, PAR_PORT_EN=1, WINDOW_SIG_EN=1, EDT_EN=1),
 }
+
+# Icarus 13 reads neither interface ports nor unpacked array parameters, so the
+# four-state configuration simulates the harness as elaborated by Yosys
+# (read_slang, proc, flatten), without the bound checkers. Yosys turns if and
+# case statements into multiplexers, so an unknown condition gives X where the
+# RTL would take the else branch.
+SIMULATORS = {"fourstate": "icarus"}
 
 TESTS = {
     "default": [
@@ -49,6 +61,50 @@ TESTS = {
     "two": ["test_last_cell_fault", "test_capture_shape", "test_config_errors"],
     "long": ["test_last_cell_fault", "test_back_to_back", "test_config_errors", "test_access_errors",
              "test_random_apb"],
+}
+
+# Test modules other than test_top, by test name
+TEST_MODULES = {}
+
+# Production-scan tests
+EDT_TESTS = {
+    "default": ["test_edt_sparse_cubes", "test_edt_fault_verdict", "test_edt_session_edges",
+                "test_edt_abort_marker", "test_edt_abort_load", "test_edt_reload_mask"],
+    "short": ["test_edt_sparse_cubes"],
+    "long": ["test_edt_dense_cubes"],
+    "edt_nopar": ["test_edt_dense_cubes", "test_edt_fault_verdict", "test_edt_session_edges"],
+}
+TESTS.setdefault("edt_nopar", ["test_config_errors"])
+for config, names in EDT_TESTS.items():
+    TESTS[config].extend(names)
+    TEST_MODULES.update(dict.fromkeys(names, "test_edt"))
+
+# Window, wrapper and four-state tests
+MODULE_TESTS = {
+    "test_windows": {
+        "default": ["test_reload_arm_timing", "test_arm_refusals", "test_window_partial_fault", "test_zero_seed",
+                    "test_abort_launch_capture", "test_wrck_stop_racc", "test_done_irq_timing"],
+    },
+    "test_wrapper": {
+        "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_outward",
+                    "test_wrapper_parallel", "test_wrapper_isolate_bypass", "test_wrapper_run_isolation",
+                    "test_wrstn_mid_run", "test_wrstn_mid_access", "test_rst_n_apb_burst"],
+    },
+    "test_fourstate": {
+        "default": ["test_x_masked_pass"],
+        "fourstate": ["test_x_unmasked_fail", "test_x_masked_pass", "test_power_up_unknown"],
+    },
+}
+for module, by_config in MODULE_TESTS.items():
+    for config, names in by_config.items():
+        TESTS.setdefault(config, []).extend(names)
+        TEST_MODULES.update(dict.fromkeys(names, module))
+
+# Tests that fail for a listed reason. They run every time and are reported,
+# but do not fail the run. Each one is also in the README known-issues list.
+KNOWN_ISSUES = {
+    ("fourstate", "test_x_unmasked_fail"):
+        "Icarus cannot read the RTL, and the Yosys netlist turns the X-safe compare into a multiplexer",
 }
 
 # Warnings that stay non-fatal, each for a reason outside the design under test.
@@ -75,8 +131,32 @@ def sources():
     return packages + interfaces + units + checkers + testbench
 
 
+def elaborate(name):
+    """Flat Verilog of the harness for Icarus, written by Yosys."""
+    params = CONFIGS[name]
+    netlist = BUILD / name / "mlb_tb_top_elab.v"
+    files = [str(p) for p in sources() if p.parent.name != "sva"]
+    overrides = " ".join(f"-G {key}={params[key]}" for key in HARNESS_PARAMETERS)
+    script = (f"read_slang {' '.join(files)} --top mlb_tb_top {overrides}; proc; flatten; opt_clean; "
+              f"write_verilog -noattr {netlist}")
+    environment = dict(os.environ, TMPDIR="/tmp")
+    subprocess.run(["yosys", "-q", "-l", str(BUILD / name / "yosys.log"), "-p", script], check=True,
+                   env=environment)
+    return netlist
+
+
 def build(runner, name):
     params = CONFIGS[name]
+    if SIMULATORS.get(name) == "icarus":
+        runner.build(
+            sources=[elaborate(name)],
+            hdl_toplevel="mlb_tb_top",
+            build_dir=BUILD / name,
+            timescale=("1ns", "1ps"),
+            always=True,
+            log_file=BUILD / name / "build.log",
+        )
+        return
     build_args = ["--assert"]
     for warning in WAIVERS:
         build_args.append(f"-Wno-{warning}")
@@ -102,7 +182,7 @@ def run_test(runner, name, test):
     started = time.monotonic()
     try:
         runner.test(
-            test_module="test_top",
+            test_module=TEST_MODULES.get(test, "test_top"),
             hdl_toplevel="mlb_tb_top",
             hdl_toplevel_lang="verilog",
             testcase=test,
@@ -153,7 +233,7 @@ def main():
         tests = [t for t in TESTS[name] if not args.test or t in args.test]
         if not tests:
             continue
-        runner = get_runner("verilator")
+        runner = get_runner(SIMULATORS.get(name, "verilator"))
         if not args.no_build:
             started = time.monotonic()
             (BUILD / name).mkdir(parents=True, exist_ok=True)
@@ -174,11 +254,18 @@ def main():
     print(f"{'-' * 8}  {'-' * 34}  {'-' * 6}  {'-' * 7}")
     for name, test, verdict, elapsed, message in rows:
         print(f"{name:8}  {test:34}  {verdict:6}  {elapsed:6.1f}s")
-    failed = [row for row in rows if row[2] != "PASS"]
-    print(f"\n{len(rows) - len(failed)} passed, {len(failed)} failed")
+    known = [row for row in rows if row[2] == "FAIL" and (row[0], row[1]) in KNOWN_ISSUES]
+    failed = [row for row in rows if row[2] != "PASS" and row not in known]
+    passed = len(rows) - len(failed) - len(known)
+    print(f"\n{passed} passed, {len(failed)} failed, {len(known)} known issues")
     for name, test, verdict, _, message in failed:
         first_line = message.splitlines()[0] if message else ""
         print(f"  {name}/{test}: {first_line[:300]}")
+    for name, test, _, _, _ in known:
+        print(f"  known issue {name}/{test}: {KNOWN_ISSUES[(name, test)]}")
+    for name, test, verdict, _, _ in rows:
+        if verdict == "PASS" and (name, test) in KNOWN_ISSUES:
+            print(f"  listed known issue now passes: {name}/{test}")
     return 1 if failed or not rows else 0
 
 

@@ -26,6 +26,7 @@ module mlb_edt_chk
   logic                    ticking;
   logic [EDT_CHANNELS-1:0] folded;
   logic [EDT_CHANNELS-1:0] folded_q;
+  logic [EDT_CHANNELS-1:0] folded_qq;
 
   assign marker  = active && wpi[MARKER_BIT];
   assign ticking = active && shift_tick;
@@ -38,7 +39,8 @@ module mlb_edt_chk
   end
 
   always_ff @(posedge clk) begin
-    folded_q <= folded;
+    folded_q  <= folded;
+    folded_qq <= folded_q;
   end
 
   // ==========================================================================
@@ -79,7 +81,7 @@ module mlb_edt_chk
   // ==========================================================================
   mlb_edt_fold_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active |=> !active || wpo[EDT_CHANNELS-1:0] == folded_q);
+    active ##1 active |=> !active || wpo[EDT_CHANNELS-1:0] == folded_qq);
 
   mlb_edt_wpo_idle :
   assert property (@(posedge clk) !active |-> wpo == '0);
