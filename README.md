@@ -1,0 +1,109 @@
+# Montbretia-LBIST
+
+Montbretia-LBIST is an IEEE 1500-wrapped, at-speed logic BIST controller
+for one core with 8 to 64 scan chains of up to 1,024 cells. A 32-bit PRPG
+loads the chains through a phase shifter, launch-on-capture double pulses
+test the core, and the X-masked responses are folded into a 32-bit MISR and
+compared on chip against stored window signatures. The RTL is hand-written
+SystemVerilog.
+
+```
+         IEEE 1500 serial port                       APB4, irq
+  WRCK WRSTN SelectWIR ... WSI/WSO                       |
+              |                                          |
+        +-----v-----+   register-access crossing   +-----v------+
+        |  mlb_wsp  |<---------------------------->|  mlb_regs  |<-- quiesce_ack
+        |  WIR, WBY |                              |            |<-- core_reset_ack
+        +-----+-----+                              +-----+------+
+              | modes                                    | config, status, ring
+        +-----v-----+                              +-----v------+     +----------+
+ soc -->|  mlb_wbr  |--> core_func_in              |  mlb_seq   |---->| mlb_occ  |--> core_clk
+ I/O <--| boundary  |<-- core_func_out             | run FSM,   |     | clock    |--> core_scan_en
+ WPI -->| register  |--> WPO                       | sig. ring  |     | control  |
+        +-----^-----+                              +--+------+--+     +----------+
+              | isolate, run bits                     |      |
+              |                             +---------v-+  +-v---------+
+              +-----------------------------| mlb_prpg  |  |  mlb_cmp  |<-- core_scan_out
+                                  WPI ----->| PRPG, PS  |  | mask, MISR|
+                            (mlb_edt)       +-----+-----+  +-----------+
+                                                  |
+                                                  v core_scan_in
+```
+
+## Features
+
+- IEEE 1500 wrapper with a 4-bit WIR, WBY and a boundary register of one
+  cell per functional input and output, in serial and parallel (8 segments
+  on WPI/WPO) configurations, with inward and outward EXTEST, preload, a
+  private isolating bypass and a private register-access instruction.
+- 32-bit PRPG with seed reload per window, a three-tap phase shifter into
+  every chain and weighted-random bias per group of chains.
+- Per-chain X-mask, XOR space compactor onto 32 lines and a 32-bit MISR.
+- On-chip clock control: shift at one quarter of clk, launch-on-capture
+  pairs of exactly two pulses after a programmed scan-enable settle.
+- Up to 16 pattern windows with a 16-word signature ring, a per-window fail
+  map and the first failing window.
+- APB4 register port with interrupt, quiesce and core-reset handshakes with
+  the core's functional logic, and abort at any phase.
+- Production-scan decompressor (mlb_edt) fed from four tester channels.
+
+## Build options
+
+The top level `mlb_top` takes the parameters below.
+
+| Parameter | Range | Default |
+|---|---|---|
+| NUM_CHAINS | 8 to 64, multiple of 8 | 32 |
+| MAX_CHAIN_LENGTH | 2 to 1,024 | 1,024 |
+| NUM_FUNC_IN, NUM_FUNC_OUT | 1 to 256 | 32, 32 |
+| SAFE_IN, SAFE_OUT | one bit per cell | all zero |
+| PAR_PORT_EN | parallel WBR configuration | 1 |
+| WINDOW_SIG_EN | 16-word signature ring | 1 |
+| EDT_EN | production-scan decompressor | 1 |
+
+File lists are `rtl/mlb.f` (every build) and `rtl/mlb_noedt.f` (builds
+with EDT_EN = 0). The bound assertion checkers are listed in
+`rtl/mlb_sva.f` and `rtl/mlb_sva_noedt.f`. For synthesis,
+`syn/mlb_clock_gate_asap7.sv` replaces `rtl/mlb_clock_gate.sv`. Software
+sees the block through `sw/mlb_regs.h`.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/interface.rst | ports, registers, wrapper, run sequence and arithmetic |
+| doc/design_review.rst | review findings, fixes and the tests that cover them |
+| doc/implementation.rst | synthesis and timing results |
+
+## Running
+
+The tools are Verilator 5.052, Icarus Verilog 13, Yosys with read_slang,
+slang, SymbiYosys and the OpenROAD flow scripts (`FLOW_HOME`). The Python
+packages are pinned in `dv/requirements.txt` and installed into
+`build/venv` by the Makefile.
+
+The test command, which CI runs, is:
+
+```
+make lint elab test
+```
+
+Other targets are `make formal` and `make synth`.
+
+## Measured results
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,353 cells | make synth |
+| Same at 64 chains | | 3,774 cells | make synth |
+| Boundary cell | | 6 cells, 1.0 um2 | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +804 ps | make synth |
+| Pattern overhead beyond 4L | at most 8 cycles | S + 2 cycles, 3 to 8 for S = 1 to 6 | make test |
+
+## Known issues
+
+The tests below run in CI and are reported, but do not fail it.
+
+| Test | Reason |
+|---|---|
+| fourstate test_x_unmasked_fail | Icarus 13 cannot read interface ports, so four-state runs use a Yosys-elaborated netlist. Yosys turns the X-safe compare into a multiplexer, and an unmasked X then gives an unknown verdict (never a known pass) instead of FAIL. |
