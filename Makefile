@@ -8,7 +8,7 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top formal synth venv clean
+.PHONY: all lint elab test test-model test-unit test-top formal mutants synth venv clean
 
 all: lint elab test
 
@@ -52,6 +52,12 @@ test-top: venv
 # -----------------------------------------------------------------------------
 formal:
 	bash dv/formal/run_formal.sh
+
+# -----------------------------------------------------------------------------
+# Mutants, deliberate test bugs planted in copies under build/mutants
+# -----------------------------------------------------------------------------
+mutants: venv
+	$(VBIN)/python scripts/mutants.py run
 
 # -----------------------------------------------------------------------------
 # Implementation

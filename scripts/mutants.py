@@ -2,19 +2,10 @@
 # =============================================================================
 # mutants.py : draws and runs the planted RTL faults
 # =============================================================================
-"""Mutation testing of the RTL units.
-
-    python3 scripts/mutants.py draw --count 30 --units mlb_wsp mlb_wbr ...
-    python3 scripts/mutants.py draw --add --count 4 --units mlb_edt
-    python3 scripts/mutants.py run [--unit U] [--id N]
-
-A draw appends rows to dv/mutants/mutants.tsv and never edits a row that is
-already there. A run applies each row to its own copy of the tree under
-build/mutants/<id>/ and runs the row's catching test in that copy.
-"""
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import re
 import shutil
@@ -412,14 +403,48 @@ def copy_tree(destination):
             shutil.copytree(ROOT / name, destination / name, ignore=ignore)
 
 
+def git_lines(revision, path):
+    result = subprocess.run(["git", "show", f"{revision}:{path}"], cwd=ROOT, capture_output=True, text=True)
+    return result.stdout.split("\n") if result.returncode == 0 else None
+
+
+def drawn_revision(row):
+    """First commit whose table holds the row, or None while it is uncommitted."""
+    result = subprocess.run(["git", "log", "--reverse", "--format=%H", "--", str(TABLE.relative_to(ROOT))],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    for revision in result.stdout.split():
+        table = git_lines(revision, str(TABLE.relative_to(ROOT))) or []
+        if any(text.split("\t")[:1] == [row["id"]] for text in table):
+            return revision
+    return None
+
+
+def current_line(row, lines):
+    # The recorded number is valid in the commit that added the row. Later
+    # edits move it, so the line is followed through the unchanged blocks of
+    # a diff, and a line inside an edited block is gone.
+    index = int(row["line"]) - 1
+    revision = drawn_revision(row)
+    drawn = git_lines(revision, row["file"]) if revision else None
+    if drawn is None or index >= len(drawn) or drawn[index].strip() != row["old"]:
+        return index
+    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+    for block in matcher.get_matching_blocks():
+        if block.a <= index < block.a + block.size:
+            return block.b + index - block.a
+    return None
+
+
 def plant(row, destination):
     """Applies the row to the copy, or returns why it cannot."""
     path = destination / row["file"]
     if not path.exists():
         return "line gone"
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = current_line(row, lines)
+    if index is None or index >= len(lines) or lines[index].strip() != row["old"]:
         return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -427,18 +452,19 @@ def plant(row, destination):
     return None
 
 
-def test_command(row, tree):
-    runner = tree / row["runner"]
+def test_command(runner, build, tests, tree):
     env = dict(os.environ)
-    python_bin = str(Path(sys.executable).parent)
-    env["PATH"] = python_bin + os.pathsep + env.get("PATH", "")
+    env["PATH"] = str(Path(sys.executable).parent) + os.pathsep + env.get("PATH", "")
     env["TMPDIR"] = "/tmp"
-    test = row["test"]
-    if runner.name == "run_tests.py":
-        return [sys.executable, str(runner), "--config", row["build"], "--test", test], env
-    env["TESTCASE"] = test
-    env["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(test)}$"
-    return [sys.executable, str(runner), row["build"]], env
+    script = str(tree / runner)
+    if Path(runner).name == "run_tests.py":
+        command = [sys.executable, script, "--config", build]
+        for test in tests:
+            command += ["--test", test]
+        return command, env
+    env["TESTCASE"] = ",".join(tests)
+    env["COCOTB_TEST_FILTER"] = r"(^|\.)(" + "|".join(re.escape(test) for test in tests) + ")$"
+    return [sys.executable, script, build], env
 
 
 def test_verdict(tree, test):
@@ -461,9 +487,9 @@ def test_verdict(tree, test):
     return verdict
 
 
-def run_test(row, tree):
-    """Runs the row's test in a prepared copy and names the outcome."""
-    command, env = test_command(row, tree)
+def run_tests(runner, build, tests, tree):
+    """Runs tests in a prepared copy and names the outcome of each."""
+    command, env = test_command(runner, build, tests, tree)
     log = tree / "run.log"
     started = time.monotonic()
     try:
@@ -471,27 +497,31 @@ def run_test(row, tree):
             subprocess.run(command, cwd=tree, env=env, stdout=handle, stderr=subprocess.STDOUT,
                            timeout=TIMEOUT_SECONDS, start_new_session=True)
     except subprocess.TimeoutExpired:
-        return "timeout", time.monotonic() - started
+        return {test: "timeout" for test in tests}, time.monotonic() - started
     elapsed = time.monotonic() - started
-    verdict = test_verdict(tree, row["test"])
-    if verdict is None:
-        text = log.read_text(errors="replace")
-        if "%Error" in text or "CalledProcessError" in text or "build failed" in text:
-            return "build error", elapsed
-        return "no result", elapsed
-    return verdict, elapsed
+    verdicts = {}
+    for test in tests:
+        verdict = test_verdict(tree, test)
+        if verdict is None:
+            text = log.read_text(errors="replace")
+            if "%Error" in text or "CalledProcessError" in text or "build failed" in text:
+                verdict = "build error"
+            else:
+                verdict = "no result"
+        verdicts[test] = verdict
+    return verdicts, elapsed
 
 
 def bench_key(row):
     return row["runner"], row["build"], row["test"]
 
 
-def run_baseline(row):
-    key = bench_key(row)
-    tree = WORK / "baseline" / re.sub(r"[^\w]+", "_", "_".join(key)).strip("_")
+def run_baseline(group):
+    (runner, build), tests = group
+    tree = WORK / "baseline" / re.sub(r"[^\w]+", "_", f"{runner}_{build}").strip("_")
     copy_tree(tree)
-    verdict, elapsed = run_test(row, tree)
-    return key, verdict, elapsed
+    verdicts, elapsed = run_tests(runner, build, tests, tree)
+    return runner, build, verdicts, elapsed
 
 
 def run_mutant(row):
@@ -500,7 +530,8 @@ def run_mutant(row):
     problem = plant(row, tree)
     if problem:
         return row["id"], problem, 0.0
-    verdict, elapsed = run_test(row, tree)
+    verdicts, elapsed = run_tests(row["runner"], row["build"], [row["test"]], tree)
+    verdict = verdicts[row["test"]]
     outcome = {"failed": "killed", "passed": "survived"}.get(verdict, verdict)
     return row["id"], outcome, elapsed
 
@@ -527,19 +558,23 @@ def run(args):
 
     # every catching test must pass on the unchanged tree first
     jobs = min(MAX_JOBS, max(1, args.jobs))
-    keys = {}
+    groups = {}
     for row in runnable:
-        keys.setdefault(bench_key(row), row)
+        tests = groups.setdefault((row["runner"], row["build"]), [])
+        if row["test"] not in tests:
+            tests.append(row["test"])
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for key, verdict, elapsed in pool.map(run_baseline, keys.values()):
-            baseline[key] = verdict
-            print(f"baseline {verdict:8} {' '.join(key)} ({elapsed:.0f} s)", flush=True)
+        for runner, build, verdicts, elapsed in pool.map(run_baseline, groups.items()):
+            for test, verdict in verdicts.items():
+                baseline[runner, build, test] = verdict
+                print(f"baseline {verdict:8} {runner} {build} {test}", flush=True)
+            print(f"baseline {runner} {build} took {elapsed:.0f} s", flush=True)
 
     ready = []
     for row in runnable:
         if baseline[bench_key(row)] != "passed":
-            results[row["id"]] = (f"not run: test {baseline[bench_key(row)]} unchanged", 0.0)
+            results[row["id"]] = (f"not run: test {baseline[bench_key(row)]} on the unchanged tree", 0.0)
         else:
             ready.append(row)
 

@@ -60,6 +60,7 @@ TRACED = [
     "cmd_abort",
     "cmd_arm",
     "edt_aligned",
+    "code",
 ]
 
 
@@ -776,3 +777,65 @@ async def extest_stops_clock(dut):
     first = bench.edge
     await bench.cycles(10)
     assert len(bench.edges("pulse", first + 1, bench.edge)) == 10
+
+
+@cocotb.test()
+async def code_holds_until_done(dut):
+    """CODE reads NONE from START until the done event, then the result."""
+    bench = await new_bench(dut)
+
+    # abort in mid-load
+    bench.configure(length=6, windows=1, patterns=2, settle=3)
+    begin = await bench.strobe("cmd_start")
+    await bench.wait_for(lambda mid: mid["core_scan_en"], 60, "load")
+    await bench.cycles(5)
+    await bench.strobe("cmd_abort")
+    done = await bench.wait_done(200, "done")
+    codes = [bench.trace[edge]["code"] for edge in range(begin + 1, done + 1)]
+    assert all(code == CODE_NONE for code in codes), f"code before done: {sorted(set(codes))}"
+    assert bench.trace[done + 1]["code"] == CODE_ABORTED
+
+    # abort once the exit has begun
+    bench.reset_delay = 12
+    await bench.load_expected(window_signatures(1, 1, 1))
+    bench.configure(length=1, windows=1, patterns=1, settle=1)
+    bench.samples = 0
+    begin = await bench.strobe("cmd_start")
+    await bench.wait_for(lambda mid: mid["core_reset_req"], 200, "exit")
+    await bench.strobe("cmd_abort")
+    done = await bench.wait_done(200, "done")
+    codes = [bench.trace[edge]["code"] for edge in range(begin + 1, done + 1)]
+    assert all(code == CODE_NONE for code in codes), f"code before done: {sorted(set(codes))}"
+    assert bench.trace[done + 1]["code"] == CODE_PASS
+    bench.reset_delay = 3
+
+
+@cocotb.test()
+async def set_held_until_entry(dut):
+    """The next-window set is held from START until the entry has loaded it."""
+    bench = await new_bench(dut)
+    bench.auto_quiesce = False
+    await bench.load_expected(window_signatures(2, 1, 1))
+    bench.configure(length=2, windows=1, patterns=1, settle=2)
+    bench.samples = 0
+    begin = await bench.strobe("cmd_start")
+    await bench.cycles(10)
+    held = [bench.trace[edge]["set_held"] for edge in range(begin + 1, bench.edge + 1)]
+    assert all(held), "set released before the quiesce acknowledge"
+
+    dut.quiesce_ack.value = 1
+    loaded = await bench.wait_for(lambda mid: mid["mask_load"], 40, "entry mask load")
+    assert all(bench.trace[edge]["set_held"] for edge in range(begin + 1, loaded + 1)), \
+        "set released before the entry loaded it"
+    await bench.cycles(3)
+    assert not bench.mid["set_held"], "set still held after the entry loaded it"
+    bench.auto_quiesce = True
+    await bench.wait_done(400, "done")
+    check_verdict(bench, CODE_PASS)
+
+    # a refused start releases the set by its done event
+    bench.configure(length=0, windows=1, patterns=1, settle=2)
+    await bench.strobe("cmd_start")
+    done = await bench.wait_done(20, "refused start")
+    check_verdict(bench, CODE_ERR_CHAIN_LENGTH)
+    assert not bench.trace[done + 1]["set_held"], "set held after a refused start"
