@@ -111,9 +111,9 @@ Id   Unit      Class    Operator          Test                        Result
 11   mlb_occ   control  const_bit         pattern_timing              equivalent
 12   mlb_seq   control  invert_condition  reload_arm_early            killed
 13   mlb_seq   control  invert_condition  pattern_timing              killed
-14   mlb_seq   control  and_or_logical    abort_in_load               survived
+14   mlb_seq   control  and_or_logical    code_holds_until_done       killed
 15   mlb_seq   control  and_or_logical    reload_arm_early            killed
-16   mlb_seq   control  const_bit         abort_in_quiesce_wait       survived
+16   mlb_seq   control  const_bit         set_held_until_entry        killed
 17   mlb_seq   control  eq_ne             pattern_timing              killed
 18   mlb_seq   data     const_fill        pattern_timing              killed
 19   mlb_seq   data     const_fill        test_random_apb             killed
@@ -136,14 +136,9 @@ state. A miter of the original and the changed ``mlb_occ``, started from
 reset, proves all outputs and the core clock enable equal with ``abc pdr``.
 The same miter fails on the fault of row 9, so it can see a difference.
 
-Row 14 lets an ABORT in any state write the aborted code at once. Since the
-run-done event was moved out of that branch, the fault only shows as
-STATUS.CODE reading ABORTED between the abort and the end of the exit (and,
-for an abort during the exit, until the PASS verdict overwrites it). No test
-checks that the code holds its cleared value until the done event.
-
-Row 16 keeps the sequencer from holding the next-window set between an
-accepted START and the entry sequence, so SEED and MASK_NEXT writes in that
-interval would be accepted. No test checks the set hold in that interval
-yet. Rows 14 and 16 stay active until a test that covers them is named in
-the table.
+Rows 14 and 16 survived their first tests. Row 14 lets an ABORT in any
+state write the aborted code at once, which shows only as STATUS.CODE
+reading ABORTED before the end of the exit. Row 16 stops the sequencer from
+holding the next-window set between an accepted START and the entry
+sequence. The unit tests ``code_holds_until_done`` and
+``set_held_until_entry`` were added for them, and both rows are now killed.
