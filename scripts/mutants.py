@@ -363,6 +363,8 @@ def draw(args):
     low = {u: max(0, share[u] - len(pools[u]["data"])) for u in args.units}
     high = {u: min(share[u], len(pools[u]["control"])) for u in args.units}
     weights = {u: share[u] * len(pools[u]["control"]) / max(1, candidates[u]) for u in args.units}
+    # a unit with too few lines of one class moves the split off half
+    control_total = min(max(control_total, sum(low.values())), sum(high.values()))
     control = largest_remainder(control_total, weights, low, high)
 
     # lines, then one operator and one site per line
