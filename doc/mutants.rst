@@ -92,7 +92,8 @@ reason in its state.
 Results
 =======
 
-The results of the first draw are given below. The top-level tests were
+The results of the first draw (rows 1 to 30) and of the later draw for
+mlb_edt (rows 31 and 32) are given below. The top-level tests were
 available for the pattern generator and compactor rows.
 
 ===  ========  =======  ================  ==========================  ==============
@@ -128,6 +129,8 @@ Id   Unit      Class    Operator          Test                        Result
 28   mlb_regs  data     const_fill        reset_values                killed
 29   mlb_regs  data     drop_term         done_and_reloaded           killed
 30   mlb_regs  data     and_or_logical    register_access             killed
+31   mlb_edt   control  and_or_bitwise    test_edt_session_edges      killed
+32   mlb_edt   control  and_or_bitwise    test_edt_session_edges      killed
 ===  ========  =======  ================  ==========================  ==============
 
 Row 11 changes the ``default`` arm of the clock-controller state machine,
