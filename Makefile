@@ -8,7 +8,7 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top formal mutants synth venv clean
+.PHONY: all lint elab test test-model test-unit test-top formal mutants synth faultcov venv clean
 
 all: lint elab test
 
@@ -64,6 +64,12 @@ mutants: venv
 # -----------------------------------------------------------------------------
 synth:
 	bash scripts/synth.sh
+
+# -----------------------------------------------------------------------------
+# Fault coverage and aliasing on the testbench core, outside CI
+# -----------------------------------------------------------------------------
+faultcov:
+	$(PYTHON) scripts/faultcov.py
 
 clean:
 	rm -rf build
