@@ -8,7 +8,7 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top formal mutants synth faultcov venv clean
+.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth faultcov venv clean
 
 all: lint elab test
 
@@ -46,6 +46,12 @@ test-unit: venv
 
 test-top: venv
 	$(VBIN)/python dv/tests/run_tests.py
+
+# -----------------------------------------------------------------------------
+# Code coverage
+# -----------------------------------------------------------------------------
+coverage: venv
+	$(VBIN)/python scripts/code_coverage.py
 
 # -----------------------------------------------------------------------------
 # Proofs

@@ -348,11 +348,6 @@ def main():
     ensure_venv()
     started = time.time()
 
-    # Drop this script's folder from the import path, because scripts/coverage.py
-    # would shadow the coverage package that numba probes for.
-    here = Path(__file__).resolve().parent
-    sys.path[:] = [entry for entry in sys.path if Path(entry or ".").resolve() != here]
-
     import numpy as np
     sys.path.insert(0, str(ROOT / "dv" / "model"))
     import mlb_model as model

@@ -90,6 +90,9 @@ MODULE_TESTS = {
                     "test_wrapper_parallel", "test_wrapper_isolate_bypass", "test_wrapper_run_isolation",
                     "test_wrstn_mid_run", "test_wrstn_mid_access", "test_rst_n_apb_burst"],
     },
+    "test_coverage_gaps": {
+        "default": ["test_abort_in_check_cycle", "test_ring_pop_collision"],
+    },
     "test_fourstate": {
         "default": ["test_x_masked_pass"],
         "fourstate": ["test_x_unmasked_fail", "test_x_masked_pass", "test_power_up_unknown"],

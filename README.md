@@ -85,10 +85,11 @@ packages are pinned in `dv/requirements.txt` and installed into
 The test command, which CI runs, is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-Other targets are `make formal` and `make synth`.
+Outside CI, `make synth`, `make faultcov` and `make pnr` measure area,
+timing, fault coverage and layout.
 
 ## Measured results
 
