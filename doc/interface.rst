@@ -507,7 +507,7 @@ FAIL_MAP keeps the bits of the windows compared before it. Otherwise the PRPG is
 SEED before the first shift of that load, MASK_NEXT is copied into the
 active mask at the end of that load (after the last response of window k
 has been compacted under the old mask), ARMED clears and STATUS.RELOADED is
-set. In production-scan mode an armed boundary copies MASK_NEXT only.
+set. The set stays held until then. In production-scan mode an armed boundary copies MASK_NEXT only.
 Software writes the set, then sets ARM, and then waits for RELOADED
 before it writes the next set. A boundary always loads the PRPG from SEED,
 so a SEED that was not rewritten repeats the previous window's stimulus. The

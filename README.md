@@ -73,14 +73,20 @@ sees the block through `sw/mlb_regs.h`.
 |---|---|
 | doc/interface.rst | ports, registers, wrapper, run sequence and arithmetic |
 | doc/design_review.rst | review findings, fixes and the tests that cover them |
+| doc/verification.rst | testbench, test plan, formal proofs |
+| doc/coverage.rst | code coverage method, figures and exclusions |
+| doc/mutants.rst | mutation testing method and results |
+| doc/faultcov.rst | fault coverage and aliasing of the testbench core |
 | doc/implementation.rst | synthesis and timing results |
 
 ## Running
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys with read_slang,
 slang, SymbiYosys and the OpenROAD flow scripts (`FLOW_HOME`). The Python
-packages are pinned in `dv/requirements.txt` and installed into
-`build/venv` by the Makefile.
+packages (cocotb, cocotbext-apb, galois, pytest) are pinned in
+`dv/requirements.txt` and installed into `build/venv` by the Makefile.
+kyupy 0.0.6 needs Python 3.12, so `make faultcov` creates its own venv
+under `build/faultcov` from the pins in `dv/faultcov/requirements.txt`.
 
 The test command, which CI runs, is:
 
@@ -100,6 +106,14 @@ timing, fault coverage and layout.
 | Boundary cell | | 6 cells, 1.0 um2 | make synth |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +804 ps | make synth |
 | Pattern overhead beyond 4L | at most 8 cycles | S + 2 cycles, 3 to 8 for S = 1 to 6 | make test |
+| Stuck-at coverage, 1,024 patterns, testbench core | at least 90 % | 99.83 % | make faultcov |
+| Transition coverage, same run | at least 70 % | 96.94 % | make faultcov |
+| MISR aliasing among 2,000 sampled detected faults | none | none | make faultcov |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (524) | make coverage |
+| RTL branch coverage | at least 90 % | 100 % (218) | make coverage |
+| Test-plan cover points | all | 44 of 44 | make coverage |
+| Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 | make mutants |
+| Formal proofs (capture pulses, wrapper transparency) | all proved | 5 jobs pass, unbounded | make formal |
 
 ## Known issues
 
