@@ -529,7 +529,7 @@ Without WINDOW_SIG_EN the MISR is never cleared during a run, and at the
 end it is compared with EXPECTED. A mismatch sets FAIL_MAP bit 0.
 
 The run passes when FAIL_MAP is zero. The compare is written so that an
-unknown MISR bit gives a mismatch in a four-state simulator.
+unknown MISR or expected bit gives a mismatch in a four-state simulator.
 
 Exit
 ----

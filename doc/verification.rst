@@ -56,8 +56,7 @@ fourstate   32      4       16     all options on, Icarus
 
 Icarus 13 does not read interface ports, so the fourstate configuration
 simulates the harness as elaborated by Yosys. That netlist turns if and
-case statements into multiplexers, which changes the X behaviour of the
-verdict compare (section 6).
+case statements into multiplexers (section 6).
 
 Unit testbenches exist for the hardest units: ``dv/unit/seq`` (mlb_seq with
 mlb_occ, cycle-exact pattern timing, every abort phase, reload and ring),
@@ -189,8 +188,8 @@ the results are in ``dv/mutants/mutants.tsv`` and the mutation report
 Four-state limits
 =================
 
-The X-safe verdict compare of the RTL cannot be simulated as written,
-because Icarus does not read the RTL and the Yosys netlist turns the compare
-into a multiplexer. On that netlist an unmasked X gives an unknown verdict
-rather than FAIL. test_x_unmasked_fail keeps checking for FAIL and is
-listed as a known issue.
+Icarus does not read the RTL, so the four-state tests run on the netlist
+that Yosys elaborates. Yosys keeps case equality, and the verdict compare
+uses it, so an unmasked X gives FAIL on that netlist as in the RTL.
+Other if and case statements become multiplexers there, which makes the
+netlist more pessimistic about X than the RTL text.

@@ -394,12 +394,13 @@ module mlb_seq
   // ==========================================================================
   // Signature compare
   // ==========================================================================
-  // An unknown MISR bit makes the equality unknown, which takes the else
-  // branch, so a four-state simulation reports a mismatch.
+  // The difference is compared with === so that an unknown MISR or reference
+  // bit is a mismatch in four-state simulation, also after elaboration into
+  // multiplexers. Synthesis treats the operator as ==.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_match <= 1'b0;
-    end else if (dp.misr == reference) begin
+    end else if ((dp.misr ^ reference) === '0) begin
       window_match <= 1'b1;
     end else begin
       window_match <= 1'b0;

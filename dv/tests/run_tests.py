@@ -42,7 +42,7 @@ CONFIGS = {
 # four-state configuration simulates the harness as elaborated by Yosys
 # (read_slang, proc, flatten), without the bound checkers. Yosys turns if and
 # case statements into multiplexers, so an unknown condition gives X where the
-# RTL would take the else branch.
+# RTL would take the else branch. Case equality (===) is kept as written.
 SIMULATORS = {"fourstate": "icarus"}
 
 TESTS = {
@@ -105,10 +105,7 @@ for module, by_config in MODULE_TESTS.items():
 
 # Tests that fail for a listed reason. They run every time and are reported,
 # but do not fail the run. Each one is also in the README known-issues list.
-KNOWN_ISSUES = {
-    ("fourstate", "test_x_unmasked_fail"):
-        "Icarus cannot read the RTL, and the Yosys netlist turns the X-safe compare into a multiplexer",
-}
+KNOWN_ISSUES = {}
 
 # Warnings that stay non-fatal, each for a reason outside the design under test.
 WAIVERS = {
