@@ -21,7 +21,7 @@ module mlb_edt
   // WPI into a clk flop is therefore gated by active, so nothing samples it.
   logic live;
 
-  assign live = rst_n & edt.active;
+  assign live       = rst_n & edt.active;
 
   // ==========================================================================
   // Tester channels

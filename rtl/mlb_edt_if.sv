@@ -11,21 +11,10 @@ interface mlb_edt_if;
   logic [EDT_CHANNELS-1:0] inject;
   logic                    aligned;
 
-  modport seq (
-    output active,
-    output shift_tick,
-    input  aligned
-  );
+  modport seq(output active, output shift_tick, input aligned);
 
-  modport edt (
-    input  active,
-    input  shift_tick,
-    output inject,
-    output aligned
-  );
+  modport edt(input active, input shift_tick, output inject, output aligned);
 
-  modport prpg (
-    input  inject
-  );
+  modport prpg(input inject);
 
 endinterface

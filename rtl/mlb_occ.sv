@@ -5,13 +5,13 @@
 module mlb_occ
   import mlb_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-           mlb_occ_if.occ  occ,
-           mlb_reg_if.occ  regs,
-           mlb_wrap_if.mon wrap,
-    output logic           core_clk,
-    output logic           core_scan_en
+  input  logic           clk,
+  input  logic           rst_n,
+         mlb_occ_if.occ  occ,
+         mlb_reg_if.occ  regs,
+         mlb_wrap_if.mon wrap,
+  output logic           core_clk,
+  output logic           core_scan_en
 );
 
   localparam int unsigned PHASE_WIDTH = 2;
@@ -42,10 +42,10 @@ module mlb_occ
   // Inward EXTEST decode
   // ==========================================================================
   mlb_sync u_extest_sync (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .async_i(wrap.extest_in),
-      .sync_o (extest_in)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .async_i(wrap.extest_in),
+    .sync_o (extest_in)
   );
 
   assign regs.extest_in = extest_in;
@@ -55,7 +55,7 @@ module mlb_occ
   // ==========================================================================
   // In the shift state the low bits of count are the phase of the shift
   // cycle. In the settle state count holds the edges left before launch.
-  assign phase = count[PHASE_WIDTH-1:0];
+  assign phase          = count[PHASE_WIDTH-1:0];
 
   always_comb begin
     state_next       = state;
@@ -168,9 +168,9 @@ module mlb_occ
   // Core clock gate
   // ==========================================================================
   mlb_clock_gate u_core_gate (
-      .clk_i   (clk),
-      .enable_i(gate_enable),
-      .clk_o   (core_clk)
+    .clk_i   (clk),
+    .enable_i(gate_enable),
+    .clk_o   (core_clk)
   );
 
 endmodule

@@ -4,6 +4,9 @@
 
 package mlb_pkg;
 
+  // Constant tables keep their column alignment.
+  // verilog_format: off
+
   // --------------------------------------------------------------------------
   // Datapath widths
   // --------------------------------------------------------------------------
@@ -151,5 +154,7 @@ package mlb_pkg;
     MODE_LBIST = 1'b0,
     MODE_EDT   = 1'b1
   } run_mode_e;
+
+  // verilog_format: on
 
 endpackage

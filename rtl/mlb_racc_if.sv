@@ -10,31 +10,31 @@ interface mlb_racc_if;
   logic                       req;
   logic                       write;
   logic [WORD_ADDR_WIDTH-1:0] addr;
-  logic [DATA_WIDTH-1:0]      wdata;
+  logic [     DATA_WIDTH-1:0] wdata;
 
   // clk domain, held stable while ack is high
   logic                       ack;
-  logic [DATA_WIDTH-1:0]      rdata;
+  logic [     DATA_WIDTH-1:0] rdata;
   logic                       error;
 
-  modport wsp (
-    output req,
-    output write,
-    output addr,
-    output wdata,
-    input  ack,
-    input  rdata,
-    input  error
+  modport wsp(
+      output req,
+      output write,
+      output addr,
+      output wdata,
+      input ack,
+      input rdata,
+      input error
   );
 
-  modport regs (
-    input  req,
-    input  write,
-    input  addr,
-    input  wdata,
-    output ack,
-    output rdata,
-    output error
+  modport regs(
+      input req,
+      input write,
+      input addr,
+      input wdata,
+      output ack,
+      output rdata,
+      output error
   );
 
 endinterface

@@ -11,8 +11,8 @@ module mlb_regs
   parameter bit          WINDOW_SIG_EN    = 1'b1,
   parameter bit          EDT_EN           = 1'b1
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB4
   input  logic                  psel,
@@ -20,10 +20,10 @@ module mlb_regs
   input  logic                  pwrite,
   input  logic [ADDR_WIDTH-1:0] paddr,
   input  logic [DATA_WIDTH-1:0] pwdata,
-  input  logic [3:0]            pstrb,
+  input  logic [           3:0] pstrb,
   // PPROT is ignored, every access is treated alike
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [2:0]            pprot,
+  input  logic [           2:0] pprot,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                  pready,
   output logic [DATA_WIDTH-1:0] prdata,
@@ -31,42 +31,42 @@ module mlb_regs
   output logic                  irq,
 
   // core acknowledges, asynchronous
-  input  logic                  quiesce_ack,
-  input  logic                  core_reset_ack,
+  input logic quiesce_ack,
+  input logic core_reset_ack,
 
-  mlb_reg_if.regs               regs,
-  mlb_dp_if.regs                dp,
-  mlb_racc_if.regs              racc,
-  mlb_wrap_if.mon               wrap
+  mlb_reg_if.regs  regs,
+  mlb_dp_if.regs   dp,
+  mlb_racc_if.regs racc,
+  mlb_wrap_if.mon  wrap
 );
 
   // ==========================================================================
   // Map
   // ==========================================================================
-  localparam int unsigned NUM_WORDS  = 18;
+  localparam int unsigned NUM_WORDS = 18;
   localparam int unsigned STRB_WIDTH = DATA_WIDTH / 8;
 
-  localparam int unsigned WORD_ID              = int'(REG_ID[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_CONFIG          = int'(REG_CONFIG[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_CTRL            = int'(REG_CTRL[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_CMD             = int'(REG_CMD[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_STATUS          = int'(REG_STATUS[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_IRQ_EN          = int'(REG_IRQ_EN[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_SEED            = int'(REG_SEED[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_CHAIN_LENGTH    = int'(REG_CHAIN_LENGTH[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_WINDOW_COUNT    = int'(REG_WINDOW_COUNT[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_ID = int'(REG_ID[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_CONFIG = int'(REG_CONFIG[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_CTRL = int'(REG_CTRL[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_CMD = int'(REG_CMD[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_STATUS = int'(REG_STATUS[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_IRQ_EN = int'(REG_IRQ_EN[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_SEED = int'(REG_SEED[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_CHAIN_LENGTH = int'(REG_CHAIN_LENGTH[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_WINDOW_COUNT = int'(REG_WINDOW_COUNT[ADDR_WIDTH-1:2]);
   localparam int unsigned WORD_WINDOW_PATTERNS = int'(REG_WINDOW_PATTERNS[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_SE_SETTLE       = int'(REG_SE_SETTLE[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_WEIGHT          = int'(REG_WEIGHT[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_MASK_NEXT0      = int'(REG_MASK_NEXT0[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_MASK_NEXT1      = int'(REG_MASK_NEXT1[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_SIG_DATA        = int'(REG_SIG_DATA[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_EXPECTED        = int'(REG_EXPECTED[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_FAIL_INFO       = int'(REG_FAIL_INFO[ADDR_WIDTH-1:2]);
-  localparam int unsigned WORD_MISR            = int'(REG_MISR[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_SE_SETTLE = int'(REG_SE_SETTLE[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_WEIGHT = int'(REG_WEIGHT[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_MASK_NEXT0 = int'(REG_MASK_NEXT0[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_MASK_NEXT1 = int'(REG_MASK_NEXT1[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_SIG_DATA = int'(REG_SIG_DATA[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_EXPECTED = int'(REG_EXPECTED[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_FAIL_INFO = int'(REG_FAIL_INFO[ADDR_WIDTH-1:2]);
+  localparam int unsigned WORD_MISR = int'(REG_MISR[ADDR_WIDTH-1:2]);
 
-  localparam bit          MASK_HIGH_EN    = NUM_CHAINS > DATA_WIDTH;
-  localparam int unsigned MASK_LOW_WIDTH  = MASK_HIGH_EN ? DATA_WIDTH : NUM_CHAINS;
+  localparam bit MASK_HIGH_EN = NUM_CHAINS > DATA_WIDTH;
+  localparam int unsigned MASK_LOW_WIDTH = MASK_HIGH_EN ? DATA_WIDTH : NUM_CHAINS;
   localparam int unsigned MASK_HIGH_WIDTH = MASK_HIGH_EN ? NUM_CHAINS - DATA_WIDTH : 1;
 
   localparam logic [NUM_WORDS-1:0] WORD_ABSENT =
@@ -89,12 +89,12 @@ module mlb_regs
 
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = COMMAND_WIDTH'(1 << CMD_START_BIT);
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = COMMAND_WIDTH'(1 << CMD_ABORT_BIT);
-  localparam logic [COMMAND_WIDTH-1:0] COMMAND_ARM   = COMMAND_WIDTH'(1 << CMD_ARM_BIT);
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_ARM = COMMAND_WIDTH'(1 << CMD_ARM_BIT);
 
-  localparam logic [SHIFT_COUNT_WIDTH-1:0]   LENGTH_RESET   = SHIFT_COUNT_WIDTH'(MAX_CHAIN_LENGTH);
-  localparam logic [WINDOW_COUNT_WIDTH-1:0]  WINDOWS_RESET  = 1;
+  localparam logic [SHIFT_COUNT_WIDTH-1:0] LENGTH_RESET = SHIFT_COUNT_WIDTH'(MAX_CHAIN_LENGTH);
+  localparam logic [WINDOW_COUNT_WIDTH-1:0] WINDOWS_RESET = 1;
   localparam logic [PATTERN_COUNT_WIDTH-1:0] PATTERNS_RESET = 1;
-  localparam logic [SETTLE_WIDTH-1:0]        SETTLE_INITIAL = SETTLE_WIDTH'(SETTLE_RESET);
+  localparam logic [SETTLE_WIDTH-1:0] SETTLE_INITIAL = SETTLE_WIDTH'(SETTLE_RESET);
 
   // ==========================================================================
   // Synchronizers
@@ -132,11 +132,11 @@ module mlb_regs
   logic                       access;
   logic                       access_write;
   logic [WORD_ADDR_WIDTH-1:0] access_word;
-  logic [DATA_WIDTH-1:0]      access_wdata;
+  logic [     DATA_WIDTH-1:0] access_wdata;
   logic                       access_aligned;
   logic                       access_strobe_bad;
   logic                       access_error;
-  logic [DATA_WIDTH-1:0]      read_data;
+  logic [     DATA_WIDTH-1:0] read_data;
 
   // PREADY is cleared in the same cycle as rst_n, so no transfer completes
   // while the sequencer and the ring are in reset.
@@ -148,10 +148,10 @@ module mlb_regs
     end
   end
 
-  assign pready     = ready & rst_n;
-  assign apb_phase  = psel & penable;
-  assign apb_access = apb_phase & pready;
-  assign access     = apb_access | racc_execute;
+  assign pready            = ready & rst_n;
+  assign apb_phase         = psel & penable;
+  assign apb_access        = apb_phase & pready;
+  assign access            = apb_access | racc_execute;
 
   assign access_write      = apb_phase ? pwrite : racc.write;
   assign access_word       = apb_phase ? paddr[ADDR_WIDTH-1:2] : racc.addr;
@@ -201,15 +201,15 @@ module mlb_regs
   logic                     ctrl_reload;
   logic                     ctrl_mode;
 
-  assign command          = access_wdata[CMD_ARM_BIT:CMD_START_BIT];
-  assign command_start    = command == COMMAND_START;
-  assign command_abort    = command == COMMAND_ABORT;
-  assign command_arm      = command == COMMAND_ARM;
+  assign command = access_wdata[CMD_ARM_BIT:CMD_START_BIT];
+  assign command_start = command == COMMAND_START;
+  assign command_abort = command == COMMAND_ABORT;
+  assign command_arm = command == COMMAND_ARM;
   assign command_multiple = (command[0] & command[1])
                           | (command[0] & command[2])
                           | (command[1] & command[2]);
 
-  assign arm_refused     = regs.idle | !ctrl_reload | (regs.set_held & !regs.armed);
+  assign arm_refused = regs.idle | !ctrl_reload | (regs.set_held & !regs.armed);
   assign command_refused = command_multiple
                          | (command_start & !regs.idle)
                          | (command_arm & arm_refused);
@@ -234,22 +234,22 @@ module mlb_regs
                       | (word_hit[WORD_SIG_DATA] & !regs.idle);
 
   assign write_enable = access & access_write & !access_error;
-  assign read_enable  = access & !access_write & !access_error;
+  assign read_enable = access & !access_write & !access_error;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  logic [1:0]                     irq_enable;
-  logic [1:0]                     irq_enable_next;
-  logic [LFSR_WIDTH-1:0]          seed;
-  logic [SHIFT_COUNT_WIDTH-1:0]   chain_length;
-  logic [WINDOW_COUNT_WIDTH-1:0]  window_count;
+  logic [                    1:0] irq_enable;
+  logic [                    1:0] irq_enable_next;
+  logic [         LFSR_WIDTH-1:0] seed;
+  logic [  SHIFT_COUNT_WIDTH-1:0] chain_length;
+  logic [ WINDOW_COUNT_WIDTH-1:0] window_count;
   logic [PATTERN_COUNT_WIDTH-1:0] window_patterns;
-  logic [SETTLE_WIDTH-1:0]        settle;
-  logic [WEIGHT_WIDTH-1:0]        weight;
-  logic [MASK_LOW_WIDTH-1:0]      mask_low;
-  logic [MASK_HIGH_WIDTH-1:0]     mask_high;
-  logic [MISR_WIDTH-1:0]          expected;
+  logic [       SETTLE_WIDTH-1:0] settle;
+  logic [       WEIGHT_WIDTH-1:0] weight;
+  logic [     MASK_LOW_WIDTH-1:0] mask_low;
+  logic [    MASK_HIGH_WIDTH-1:0] mask_high;
+  logic [         MISR_WIDTH-1:0] expected;
 
   assign irq_enable_next = (write_enable & word_hit[WORD_IRQ_EN])
                          ? access_wdata[IRQ_RELOADED_BIT:IRQ_DONE_BIT] : irq_enable;
@@ -341,11 +341,11 @@ module mlb_regs
   logic command_write;
   logic sig_data_enable;
 
-  assign command_write = write_enable & word_hit[WORD_CMD];
+  assign command_write   = write_enable & word_hit[WORD_CMD];
 
-  assign regs.start = command_write & command_start;
-  assign regs.abort = command_write & command_abort;
-  assign regs.arm   = command_write & command_arm & !regs.armed;
+  assign regs.start      = command_write & command_start;
+  assign regs.abort      = command_write & command_abort;
+  assign regs.arm        = command_write & command_arm & !regs.armed;
 
   assign sig_data_enable = WINDOW_SIG_EN & word_hit[WORD_SIG_DATA];
 
@@ -364,10 +364,10 @@ module mlb_regs
   logic status_done_next;
   logic status_reloaded_next;
 
-  assign status_write = write_enable & word_hit[WORD_STATUS];
+  assign status_write         = write_enable & word_hit[WORD_STATUS];
 
-  assign clear_done     = status_write & access_wdata[STATUS_DONE_BIT];
-  assign clear_reloaded = status_write & access_wdata[STATUS_RELOADED_BIT];
+  assign clear_done           = status_write & access_wdata[STATUS_DONE_BIT];
+  assign clear_reloaded       = status_write & access_wdata[STATUS_RELOADED_BIT];
 
   // an event in the same cycle as the clearing write wins
   assign status_done_next     = regs.done_event | (status_done & !clear_done);
@@ -379,7 +379,7 @@ module mlb_regs
       status_reloaded <= 1'b0;
       irq             <= 1'b0;
     end else begin
-      status_done     <= status_done_next;
+      status_done <= status_done_next;
       status_reloaded <= status_reloaded_next;
       irq             <= (status_done_next & irq_enable_next[IRQ_DONE_BIT])
                        | (status_reloaded_next & irq_enable_next[IRQ_RELOADED_BIT]);
@@ -390,7 +390,7 @@ module mlb_regs
   // Read mux
   // ==========================================================================
   logic [DATA_WIDTH-1:0] read_word   [NUM_WORDS];
-  logic [NUM_WORDS-1:0]  read_select;
+  logic [ NUM_WORDS-1:0] read_select;
 
   always_comb begin
     for (int i = 0; i < NUM_WORDS; i++) begin

@@ -5,13 +5,13 @@
 module mlb_regs_racc
   import mlb_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  apb_phase,
-  input  logic [DATA_WIDTH-1:0] read_data,
-  input  logic                  access_error,
-  output logic                  execute,
-  mlb_racc_if.regs              racc
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             apb_phase,
+  input  logic            [DATA_WIDTH-1:0] read_data,
+  input  logic                             access_error,
+  output logic                             execute,
+         mlb_racc_if.regs                  racc
 );
 
   // ==========================================================================

@@ -5,21 +5,21 @@
 module mlb_seq
   import mlb_pkg::*;
 #(
-    parameter int unsigned MAX_CHAIN_LENGTH = 1024,
-    parameter bit          WINDOW_SIG_EN    = 1'b1,
-    parameter bit          EDT_EN           = 1'b1
+  parameter int unsigned MAX_CHAIN_LENGTH = 1024,
+  parameter bit          WINDOW_SIG_EN    = 1'b1,
+  parameter bit          EDT_EN           = 1'b1
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-           mlb_reg_if.seq  regs,
-           mlb_dp_if.seq   dp,
-           mlb_occ_if.seq  occ,
-           mlb_edt_if.seq  edt,
-           mlb_wrap_if.seq wrap,
-    output logic           quiesce_req,
-    output logic           core_reset_req,
-    output logic           lbist_pass,
-    output logic           lbist_fail
+  input  logic           clk,
+  input  logic           rst_n,
+         mlb_reg_if.seq  regs,
+         mlb_dp_if.seq   dp,
+         mlb_occ_if.seq  occ,
+         mlb_edt_if.seq  edt,
+         mlb_wrap_if.seq wrap,
+  output logic           quiesce_req,
+  output logic           core_reset_req,
+  output logic           lbist_pass,
+  output logic           lbist_fail
 );
 
   typedef enum logic [3:0] {
@@ -423,10 +423,10 @@ module mlb_seq
 
   if (WINDOW_SIG_EN) begin : g_ring
     mlb_sig_ring u_ring (
-        .clk  (clk),
-        .shift(ring_shift),
-        .tail (ring_tail),
-        .head (ring_head)
+      .clk  (clk),
+      .shift(ring_shift),
+      .tail (ring_tail),
+      .head (ring_head)
     );
 
     assign reference  = ring_head;
@@ -510,7 +510,7 @@ module mlb_seq
 
   // DONE is a register in mlb_regs, so the event leads the verdict flops by
   // one cycle and both become visible at the same edge
-  assign done_event = finish || (state == SEQ_CHECK && (check_fail || regs.abort));
+  assign done_event      = finish || (state == SEQ_CHECK && (check_fail || regs.abort));
 
   assign regs.idle       = (state == SEQ_IDLE);
   assign regs.done_event = done_event;

@@ -8,10 +8,10 @@
 module mlb_sig_ring
   import mlb_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  shift,
-    input  logic [MISR_WIDTH-1:0] tail,
-    output logic [MISR_WIDTH-1:0] head
+  input  logic                  clk,
+  input  logic                  shift,
+  input  logic [MISR_WIDTH-1:0] tail,
+  output logic [MISR_WIDTH-1:0] head
 );
 
   localparam int unsigned DEPTH = NUM_WINDOWS_MAX;
@@ -20,9 +20,9 @@ module mlb_sig_ring
   logic [DEPTH-1:0][MISR_WIDTH-1:0] words;
 
   mlb_clock_gate u_ring_gate (
-      .clk_i   (clk),
-      .enable_i(shift),
-      .clk_o   (ring_clk)
+    .clk_i   (clk),
+    .enable_i(shift),
+    .clk_o   (ring_clk)
   );
 
   // storage, no reset

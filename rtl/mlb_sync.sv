@@ -3,8 +3,8 @@
 // ============================================================================
 
 module mlb_sync #(
-  parameter int unsigned WIDTH       = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+  parameter int unsigned             WIDTH       = 1,
+  parameter logic        [WIDTH-1:0] RESET_VALUE = '0
 ) (
   input  logic             clk,
   input  logic             rst_n,

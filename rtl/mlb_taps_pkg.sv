@@ -4,6 +4,8 @@
 
 package mlb_taps_pkg;
 
+  // verilog_format: off
+
   localparam int unsigned MAX_CHAINS  = 64;
   localparam int unsigned MAX_FUNC_IN = 256;
 
@@ -399,5 +401,7 @@ package mlb_taps_pkg;
     '{ 4, 15},  // 254
     '{ 1, 24}  // 255
   };
+
+  // verilog_format: on
 
 endpackage

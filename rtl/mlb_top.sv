@@ -5,68 +5,68 @@
 module mlb_top
   import mlb_pkg::*;
 #(
-  parameter int unsigned             NUM_CHAINS       = 32,
-  parameter int unsigned             MAX_CHAIN_LENGTH = 1024,
-  parameter int unsigned             NUM_FUNC_IN      = 32,
-  parameter int unsigned             NUM_FUNC_OUT     = 32,
-  parameter logic [NUM_FUNC_IN-1:0]  SAFE_IN          = '0,
-  parameter logic [NUM_FUNC_OUT-1:0] SAFE_OUT         = '0,
-  parameter bit                      PAR_PORT_EN      = 1'b1,
-  parameter bit                      WINDOW_SIG_EN    = 1'b1,
-  parameter bit                      EDT_EN           = 1'b1
+  parameter int unsigned                    NUM_CHAINS       = 32,
+  parameter int unsigned                    MAX_CHAIN_LENGTH = 1024,
+  parameter int unsigned                    NUM_FUNC_IN      = 32,
+  parameter int unsigned                    NUM_FUNC_OUT     = 32,
+  parameter logic        [ NUM_FUNC_IN-1:0] SAFE_IN          = '0,
+  parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT         = '0,
+  parameter bit                             PAR_PORT_EN      = 1'b1,
+  parameter bit                             WINDOW_SIG_EN    = 1'b1,
+  parameter bit                             EDT_EN           = 1'b1
 ) (
   // functional clock and reset
-  input  logic                    clk,
-  input  logic                    rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // IEEE 1500 serial port
-  input  logic                    WRCK,
-  input  logic                    WRSTN,
-  input  logic                    SelectWIR,
-  input  logic                    ShiftWR,
-  input  logic                    CaptureWR,
-  input  logic                    UpdateWR,
-  input  logic                    WSI,
-  output logic                    WSO,
+  input  logic WRCK,
+  input  logic WRSTN,
+  input  logic SelectWIR,
+  input  logic ShiftWR,
+  input  logic CaptureWR,
+  input  logic UpdateWR,
+  input  logic WSI,
+  output logic WSO,
 
   // parallel port
-  input  logic [PAR_WIDTH-1:0]    WPI,
-  output logic [PAR_WIDTH-1:0]    WPO,
+  input  logic [PAR_WIDTH-1:0] WPI,
+  output logic [PAR_WIDTH-1:0] WPO,
 
   // APB4
-  input  logic                    PSEL,
-  input  logic                    PENABLE,
-  input  logic                    PWRITE,
-  input  logic [ADDR_WIDTH-1:0]   PADDR,
-  input  logic [DATA_WIDTH-1:0]   PWDATA,
-  input  logic [3:0]              PSTRB,
-  input  logic [2:0]              PPROT,
-  output logic                    PREADY,
-  output logic [DATA_WIDTH-1:0]   PRDATA,
-  output logic                    PSLVERR,
-  output logic                    irq,
+  input  logic                  PSEL,
+  input  logic                  PENABLE,
+  input  logic                  PWRITE,
+  input  logic [ADDR_WIDTH-1:0] PADDR,
+  input  logic [DATA_WIDTH-1:0] PWDATA,
+  input  logic [           3:0] PSTRB,
+  input  logic [           2:0] PPROT,
+  output logic                  PREADY,
+  output logic [DATA_WIDTH-1:0] PRDATA,
+  output logic                  PSLVERR,
+  output logic                  irq,
 
   // core handshakes
-  output logic                    quiesce_req,
-  input  logic                    quiesce_ack,
-  output logic                    core_reset_req,
-  input  logic                    core_reset_ack,
+  output logic quiesce_req,
+  input  logic quiesce_ack,
+  output logic core_reset_req,
+  input  logic core_reset_ack,
 
   // core scan
-  output logic                    core_clk,
-  output logic                    core_scan_en,
-  output logic [NUM_CHAINS-1:0]   core_scan_in,
-  input  logic [NUM_CHAINS-1:0]   core_scan_out,
+  output logic                  core_clk,
+  output logic                  core_scan_en,
+  output logic [NUM_CHAINS-1:0] core_scan_in,
+  input  logic [NUM_CHAINS-1:0] core_scan_out,
 
   // functional I/O through the boundary register
-  input  logic [NUM_FUNC_IN-1:0]  soc_func_in,
-  output logic [NUM_FUNC_IN-1:0]  core_func_in,
+  input  logic [ NUM_FUNC_IN-1:0] soc_func_in,
+  output logic [ NUM_FUNC_IN-1:0] core_func_in,
   input  logic [NUM_FUNC_OUT-1:0] core_func_out,
   output logic [NUM_FUNC_OUT-1:0] soc_func_out,
 
   // verdict
-  output logic                    lbist_pass,
-  output logic                    lbist_fail
+  output logic lbist_pass,
+  output logic lbist_fail
 );
 
   // ==========================================================================
@@ -84,11 +84,11 @@ module mlb_top
   // Unit interfaces
   // ==========================================================================
   mlb_wrap_if #(.NUM_FUNC_IN(NUM_FUNC_IN)) wrap_if ();
-  mlb_racc_if                              racc_if ();
-  mlb_dp_if   #(.NUM_CHAINS(NUM_CHAINS))   dp_if ();
-  mlb_edt_if                               edt_if ();
-  mlb_reg_if                               reg_if ();
-  mlb_occ_if                               occ_if ();
+  mlb_racc_if racc_if ();
+  mlb_dp_if #(.NUM_CHAINS(NUM_CHAINS)) dp_if ();
+  mlb_edt_if edt_if ();
+  mlb_reg_if reg_if ();
+  mlb_occ_if occ_if ();
 
   logic [PAR_WIDTH-1:0] wbr_wpo;
 

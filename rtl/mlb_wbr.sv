@@ -45,12 +45,12 @@ module mlb_wbr
   assign par_allowed = PAR_PORT_EN || !wrap.wbr_parallel;
 
   // functional select, one-hot per direction
-  assign forced    = wrap.isolate | wrap.safe;
-  assign safe_only = wrap.safe & ~wrap.isolate;
-  assign test_in   = ~forced & wrap.extest_in & par_allowed;
-  assign test_out  = ~forced & wrap.extest_out & par_allowed;
-  assign pass_in   = ~forced & ~test_in;
-  assign pass_out  = ~forced & ~test_out;
+  assign forced      = wrap.isolate | wrap.safe;
+  assign safe_only   = wrap.safe & ~wrap.isolate;
+  assign test_in     = ~forced & wrap.extest_in & par_allowed;
+  assign test_out    = ~forced & wrap.extest_out & par_allowed;
+  assign pass_in     = ~forced & ~test_in;
+  assign pass_out    = ~forced & ~test_out;
 
   // shift-stage clock
   logic shift_enable;
@@ -98,7 +98,7 @@ module mlb_wbr
   logic [NUM_CELLS-1:0] cell_forced_value;
   logic [NUM_CELLS-1:0] update_q;
 
-  assign cell_cfi = {core_func_out, soc_func_in};
+  assign cell_cfi     = {core_func_out, soc_func_in};
 
   assign core_func_in = cell_cfo[NUM_FUNC_IN-1:0];
   assign soc_func_out = cell_cfo[NUM_CELLS-1:NUM_FUNC_IN];

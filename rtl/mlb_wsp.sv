@@ -7,20 +7,20 @@ module mlb_wsp
 #(
   parameter bit PAR_PORT_EN = 1'b1
 ) (
-  input  logic    wrck,
+  input  logic           wrck,
   // WRSTN is both a synchronous reset and the asynchronous clear of the
   // mode and request flops.
   /* verilator lint_off SYNCASYNCNET */
-  input  logic    wrstn,
+  input  logic           wrstn,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic    select_wir,
-  input  logic    shift_wr,
-  input  logic    capture_wr,
-  input  logic    update_wr,
-  input  logic    wsi,
-  output logic    wso,
-  mlb_wrap_if.wsp wrap,
-  mlb_racc_if.wsp racc
+  input  logic           select_wir,
+  input  logic           shift_wr,
+  input  logic           capture_wr,
+  input  logic           update_wr,
+  input  logic           wsi,
+  output logic           wso,
+         mlb_wrap_if.wsp wrap,
+         mlb_racc_if.wsp racc
 );
 
   // ==========================================================================

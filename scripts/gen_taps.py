@@ -58,6 +58,8 @@ def emit(chain_taps, weight_taps, input_taps):
     out.append("")
     out.append("package mlb_taps_pkg;")
     out.append("")
+    out.append("  // verilog_format: off")
+    out.append("")
     out.append(f"  localparam int unsigned MAX_CHAINS  = {MAX_CHAINS};")
     out.append(f"  localparam int unsigned MAX_FUNC_IN = {MAX_FUNC_IN};")
     out.append("")
@@ -72,6 +74,8 @@ def emit(chain_taps, weight_taps, input_taps):
             out.append(f"    '{{{cells}}}{sep}  // {index}")
         out.append("  };")
         out.append("")
+    out.append("  // verilog_format: on")
+    out.append("")
     out.append("endpackage")
     return "\n".join(out) + "\n"
 

@@ -20,6 +20,16 @@ builds=(
 )
 
 status=0
+
+# Verible formatting of every SystemVerilog source
+echo "== format"
+for file in rtl/*.sv rtl/sva/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv dv/formal/*.sv; do
+  if ! verible-verilog-format --flagfile=rtl/verible.flags --verify "$file" >/dev/null 2>&1; then
+    echo "FAIL format $file"
+    status=1
+  fi
+done
+
 for entry in "${builds[@]}"; do
   read -r name list params <<<"$entry"
   vparams=()

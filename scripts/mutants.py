@@ -423,6 +423,11 @@ def drawn_revision(row):
     return None
 
 
+def normal(text):
+    """Line text with runs of white space folded, so reformatting keeps rows."""
+    return " ".join(text.split())
+
+
 def current_line(row, lines):
     # The recorded number is valid in the commit that added the row. Later
     # edits move it, so the line is followed through the unchanged blocks of
@@ -430,9 +435,10 @@ def current_line(row, lines):
     index = int(row["line"]) - 1
     revision = drawn_revision(row)
     drawn = git_lines(revision, row["file"]) if revision else None
-    if drawn is None or index >= len(drawn) or drawn[index].strip() != row["old"]:
+    if drawn is None or index >= len(drawn) or normal(drawn[index]) != normal(row["old"]):
         return index
-    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+    matcher = difflib.SequenceMatcher(None, [normal(line) for line in drawn], [normal(line) for line in lines],
+                                      autojunk=False)
     for block in matcher.get_matching_blocks():
         if block.a <= index < block.a + block.size:
             return block.b + index - block.a
@@ -446,7 +452,7 @@ def plant(row, destination):
         return "line gone"
     lines = path.read_text().split("\n")
     index = current_line(row, lines)
-    if index is None or index >= len(lines) or lines[index].strip() != row["old"]:
+    if index is None or index >= len(lines) or normal(lines[index]) != normal(row["old"]):
         return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]

@@ -5,14 +5,14 @@
 module mlb_occ_formal
   import mlb_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    run,
-    input logic                    load,
-    input logic                    last_shift,
-    input logic                    capture,
-    input logic [SETTLE_WIDTH-1:0] settle,
-    input logic                    extest_in
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic                    run,
+  input logic                    load,
+  input logic                    last_shift,
+  input logic                    capture,
+  input logic [SETTLE_WIDTH-1:0] settle,
+  input logic                    extest_in
 );
 
   localparam int unsigned COUNT_WIDTH = 3;
@@ -41,13 +41,13 @@ module mlb_occ_formal
   assign wrap_if.safe      = 1'b0;
 
   mlb_occ u_occ (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .occ         (occ_if),
-      .regs        (reg_if),
-      .wrap        (wrap_if),
-      .core_clk    (core_clk),
-      .core_scan_en(core_scan_en)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .occ         (occ_if),
+    .regs        (reg_if),
+    .wrap        (wrap_if),
+    .core_clk    (core_clk),
+    .core_scan_en(core_scan_en)
   );
 
   // The gate enable flop stands for core_clk: a high value in the cycle
@@ -61,9 +61,9 @@ module mlb_occ_formal
   // ==========================================================================
   // Environment
   // ==========================================================================
-  logic started = 1'b0;
-  logic reset_seen = 1'b0;
-  logic busy_q = 1'b0;
+  logic                    started = 1'b0;
+  logic                    reset_seen = 1'b0;
+  logic                    busy_q = 1'b0;
   logic [SETTLE_WIDTH-1:0] settle_q = '0;
 
   always_ff @(posedge clk) begin

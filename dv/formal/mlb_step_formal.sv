@@ -6,8 +6,8 @@
 // clock. The width is fixed since the parameter cannot be set across the
 // two frontends.
 module mlb_step_formal (
-    input  logic [31:0] value,
-    output logic [31:0] value_past
+  input  logic [31:0] value,
+  output logic [31:0] value_past
 );
 
   initial value_past = '0;

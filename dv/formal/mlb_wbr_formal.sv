@@ -5,27 +5,27 @@
 module mlb_wbr_formal
   import mlb_pkg::*;
 #(
-    parameter int unsigned                    NUM_FUNC_IN  = 8,
-    parameter int unsigned                    NUM_FUNC_OUT = 8,
-    parameter logic        [ NUM_FUNC_IN-1:0] SAFE_IN      = 8'hA5,
-    parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT     = 8'h3C,
-    parameter bit                             PAR_PORT_EN  = 1'b1
+  parameter int unsigned                    NUM_FUNC_IN  = 8,
+  parameter int unsigned                    NUM_FUNC_OUT = 8,
+  parameter logic        [ NUM_FUNC_IN-1:0] SAFE_IN      = 8'hA5,
+  parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT     = 8'h3C,
+  parameter bit                             PAR_PORT_EN  = 1'b1
 ) (
-    input logic                    wrck,
-    input logic                    wrstn,
-    input logic                    select_wir,
-    input logic                    shift_wr,
-    input logic                    capture_wr,
-    input logic                    update_wr,
-    input logic                    wsi,
-    input logic                    racc_ack,
-    input logic [  DATA_WIDTH-1:0] racc_rdata,
-    input logic                    racc_error,
-    input logic                    isolate,
-    input logic [ NUM_FUNC_IN-1:0] run_bits,
-    input logic [   PAR_WIDTH-1:0] wpi,
-    input logic [ NUM_FUNC_IN-1:0] soc_func_in,
-    input logic [NUM_FUNC_OUT-1:0] core_func_out
+  input logic                    wrck,
+  input logic                    wrstn,
+  input logic                    select_wir,
+  input logic                    shift_wr,
+  input logic                    capture_wr,
+  input logic                    update_wr,
+  input logic                    wsi,
+  input logic                    racc_ack,
+  input logic [  DATA_WIDTH-1:0] racc_rdata,
+  input logic                    racc_error,
+  input logic                    isolate,
+  input logic [ NUM_FUNC_IN-1:0] run_bits,
+  input logic [   PAR_WIDTH-1:0] wpi,
+  input logic [ NUM_FUNC_IN-1:0] soc_func_in,
+  input logic [NUM_FUNC_OUT-1:0] core_func_out
 );
 
   localparam int unsigned NUM_CELLS = NUM_FUNC_IN + NUM_FUNC_OUT;
@@ -49,36 +49,36 @@ module mlb_wbr_formal
   assign racc_if.error    = racc_error;
 
   mlb_wsp #(
-      .PAR_PORT_EN(PAR_PORT_EN)
+    .PAR_PORT_EN(PAR_PORT_EN)
   ) u_wsp (
-      .wrck      (wrck),
-      .wrstn     (wrstn),
-      .select_wir(select_wir),
-      .shift_wr  (shift_wr),
-      .capture_wr(capture_wr),
-      .update_wr (update_wr),
-      .wsi       (wsi),
-      .wso       (wso),
-      .wrap      (wrap_if),
-      .racc      (racc_if)
+    .wrck      (wrck),
+    .wrstn     (wrstn),
+    .select_wir(select_wir),
+    .shift_wr  (shift_wr),
+    .capture_wr(capture_wr),
+    .update_wr (update_wr),
+    .wsi       (wsi),
+    .wso       (wso),
+    .wrap      (wrap_if),
+    .racc      (racc_if)
   );
 
   mlb_wbr #(
-      .NUM_FUNC_IN (NUM_FUNC_IN),
-      .NUM_FUNC_OUT(NUM_FUNC_OUT),
-      .SAFE_IN     (SAFE_IN),
-      .SAFE_OUT    (SAFE_OUT),
-      .PAR_PORT_EN (PAR_PORT_EN)
+    .NUM_FUNC_IN (NUM_FUNC_IN),
+    .NUM_FUNC_OUT(NUM_FUNC_OUT),
+    .SAFE_IN     (SAFE_IN),
+    .SAFE_OUT    (SAFE_OUT),
+    .PAR_PORT_EN (PAR_PORT_EN)
   ) u_wbr (
-      .wrck         (wrck),
-      .wrstn        (wrstn),
-      .wrap         (wrap_if),
-      .wpi          (wpi),
-      .wpo          (wpo),
-      .soc_func_in  (soc_func_in),
-      .core_func_in (core_func_in),
-      .core_func_out(core_func_out),
-      .soc_func_out (soc_func_out)
+    .wrck         (wrck),
+    .wrstn        (wrstn),
+    .wrap         (wrap_if),
+    .wpi          (wpi),
+    .wpo          (wpo),
+    .soc_func_in  (soc_func_in),
+    .core_func_in (core_func_in),
+    .core_func_out(core_func_out),
+    .soc_func_out (soc_func_out)
   );
 
   // ==========================================================================
@@ -171,8 +171,8 @@ module mlb_wbr_formal
       step_past[NUM_CELLS+5:0];
 
   mlb_step_formal u_step (
-      .value     (step_now),
-      .value_past(step_past)
+    .value     (step_now),
+    .value_past(step_past)
   );
 
   logic steady;

@@ -3,24 +3,24 @@
 // ============================================================================
 
 module mlb_tb_core #(
-    parameter int unsigned NUM_CHAINS   = 8,
-    parameter int unsigned CHAIN_LENGTH = 16,
-    parameter int unsigned WIDTH        = 16,
-    parameter int unsigned NUM_FUNC_IN  = 32,
-    parameter int unsigned NUM_FUNC_OUT = 32
+  parameter int unsigned NUM_CHAINS   = 8,
+  parameter int unsigned CHAIN_LENGTH = 16,
+  parameter int unsigned WIDTH        = 16,
+  parameter int unsigned NUM_FUNC_IN  = 32,
+  parameter int unsigned NUM_FUNC_OUT = 32
 ) (
-    input  logic                    clk,
-    input  logic                    rst,
-    input  logic                    scan_en,
-    input  logic [  NUM_CHAINS-1:0] scan_in,
-    output logic [  NUM_CHAINS-1:0] scan_out,
-    input  logic [ NUM_FUNC_IN-1:0] func_in,
-    output logic [NUM_FUNC_OUT-1:0] func_out,
-    input  logic [             1:0] x_source,
-    input  logic                    fault_enable,
-    input  logic [             6:0] fault_chain,
-    input  logic [            10:0] fault_cell,
-    input  logic                    fault_value
+  input  logic                    clk,
+  input  logic                    rst,
+  input  logic                    scan_en,
+  input  logic [  NUM_CHAINS-1:0] scan_in,
+  output logic [  NUM_CHAINS-1:0] scan_out,
+  input  logic [ NUM_FUNC_IN-1:0] func_in,
+  output logic [NUM_FUNC_OUT-1:0] func_out,
+  input  logic [             1:0] x_source,
+  input  logic                    fault_enable,
+  input  logic [             6:0] fault_chain,
+  input  logic [            10:0] fault_cell,
+  input  logic                    fault_value
 );
 
   // ==========================================================================

@@ -18,65 +18,65 @@ module mlb_tb_top
   parameter bit          EDT_EN           = 1'b1
 ) (
   // functional clock and reset
-  input  logic                    clk,
-  input  logic                    rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // IEEE 1500 serial port
-  input  logic                    WRCK,
-  input  logic                    WRSTN,
-  input  logic                    SelectWIR,
-  input  logic                    ShiftWR,
-  input  logic                    CaptureWR,
-  input  logic                    UpdateWR,
-  input  logic                    WSI,
-  output logic                    WSO,
+  input  logic WRCK,
+  input  logic WRSTN,
+  input  logic SelectWIR,
+  input  logic ShiftWR,
+  input  logic CaptureWR,
+  input  logic UpdateWR,
+  input  logic WSI,
+  output logic WSO,
 
   // parallel port
-  input  logic [PAR_WIDTH-1:0]    WPI,
-  output logic [PAR_WIDTH-1:0]    WPO,
+  input  logic [PAR_WIDTH-1:0] WPI,
+  output logic [PAR_WIDTH-1:0] WPO,
 
   // APB4
-  input  logic                    PSEL,
-  input  logic                    PENABLE,
-  input  logic                    PWRITE,
-  input  logic [ADDR_WIDTH-1:0]   PADDR,
-  input  logic [DATA_WIDTH-1:0]   PWDATA,
-  input  logic [3:0]              PSTRB,
-  input  logic [2:0]              PPROT,
-  output logic                    PREADY,
-  output logic [DATA_WIDTH-1:0]   PRDATA,
-  output logic                    PSLVERR,
-  output logic                    irq,
+  input  logic                  PSEL,
+  input  logic                  PENABLE,
+  input  logic                  PWRITE,
+  input  logic [ADDR_WIDTH-1:0] PADDR,
+  input  logic [DATA_WIDTH-1:0] PWDATA,
+  input  logic [           3:0] PSTRB,
+  input  logic [           2:0] PPROT,
+  output logic                  PREADY,
+  output logic [DATA_WIDTH-1:0] PRDATA,
+  output logic                  PSLVERR,
+  output logic                  irq,
 
   // core handshakes
-  output logic                    quiesce_req,
-  input  logic                    quiesce_ack,
-  output logic                    core_reset_req,
-  input  logic                    core_reset_ack,
+  output logic quiesce_req,
+  input  logic quiesce_ack,
+  output logic core_reset_req,
+  input  logic core_reset_ack,
 
   // core side, observed only
   output logic                    core_clk,
   output logic                    core_scan_en,
-  output logic [NUM_CHAINS-1:0]   core_scan_in,
-  output logic [NUM_CHAINS-1:0]   core_scan_out,
-  output logic [NUM_FUNC_IN-1:0]  core_func_in,
+  output logic [  NUM_CHAINS-1:0] core_scan_in,
+  output logic [  NUM_CHAINS-1:0] core_scan_out,
+  output logic [ NUM_FUNC_IN-1:0] core_func_in,
   output logic [NUM_FUNC_OUT-1:0] core_func_out,
 
   // SoC side of the boundary register
-  input  logic [NUM_FUNC_IN-1:0]  soc_func_in,
+  input  logic [ NUM_FUNC_IN-1:0] soc_func_in,
   output logic [NUM_FUNC_OUT-1:0] soc_func_out,
 
   // verdict
-  output logic                    lbist_pass,
-  output logic                    lbist_fail,
+  output logic lbist_pass,
+  output logic lbist_fail,
 
   // testbench core controls
-  input  logic                    rst,
-  input  logic [1:0]              x_source,
-  input  logic                    fault_enable,
-  input  logic [6:0]              fault_chain,
-  input  logic [10:0]             fault_cell,
-  input  logic                    fault_value
+  input logic        rst,
+  input logic [ 1:0] x_source,
+  input logic        fault_enable,
+  input logic [ 6:0] fault_chain,
+  input logic [10:0] fault_cell,
+  input logic        fault_value
 );
 
   // ==========================================================================

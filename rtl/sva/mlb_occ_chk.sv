@@ -5,26 +5,26 @@
 module mlb_occ_chk
   import mlb_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // gate and scan enable flops
-    input logic gate_enable,
-    input logic core_scan_en,
+  // gate and scan enable flops
+  input logic gate_enable,
+  input logic core_scan_en,
 
-    // controller state
-    input logic                    owned,
-    input logic [SETTLE_WIDTH-1:0] count,
-    input logic [SETTLE_WIDTH-1:0] settle,
-    input logic                    extest_in,
+  // controller state
+  input logic                    owned,
+  input logic [SETTLE_WIDTH-1:0] count,
+  input logic [SETTLE_WIDTH-1:0] settle,
+  input logic                    extest_in,
 
-    // sequencer interface
-    input logic run,
-    input logic load,
-    input logic ready,
-    input logic free,
-    input logic sample,
-    input logic step
+  // sequencer interface
+  input logic run,
+  input logic load,
+  input logic ready,
+  input logic free,
+  input logic sample,
+  input logic step
 );
 
   // gate_enable sampled at an edge is the core_clk pulse at that edge
@@ -39,19 +39,19 @@ module mlb_occ_chk
   logic                    launch;
   logic                    launch_q;
   logic [SETTLE_WIDTH-1:0] low_ticks;
-  logic [1:0]              low_pulses;
-  logic [2:0]              pulse_age;
+  logic [             1:0] low_pulses;
+  logic [             2:0] pulse_age;
 
   assign launch = gate_enable && !gate_q && !core_scan_en && owned && owned_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gate_q    <= 1'b1;
-      owned_q   <= 1'b0;
-      launch_q  <= 1'b0;
-      low_ticks <= LOW_SATURATED;
+      gate_q     <= 1'b1;
+      owned_q    <= 1'b0;
+      launch_q   <= 1'b0;
+      low_ticks  <= LOW_SATURATED;
       low_pulses <= '0;
-      pulse_age <= '1;
+      pulse_age  <= '1;
     end else begin
       gate_q   <= gate_enable;
       owned_q  <= owned;
@@ -150,18 +150,18 @@ module mlb_occ_chk
 endmodule
 
 bind mlb_occ mlb_occ_chk u_mlb_occ_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .gate_enable (gate_enable),
-    .core_scan_en(core_scan_en),
-    .owned       (state != OCC_FREE),
-    .count       (count),
-    .settle      (regs.settle),
-    .extest_in   (extest_in),
-    .run         (occ.run),
-    .load        (occ.load),
-    .ready       (occ.ready),
-    .free        (occ.free),
-    .sample      (occ.sample),
-    .step        (occ.step)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .gate_enable (gate_enable),
+  .core_scan_en(core_scan_en),
+  .owned       (state != OCC_FREE),
+  .count       (count),
+  .settle      (regs.settle),
+  .extest_in   (extest_in),
+  .run         (occ.run),
+  .load        (occ.load),
+  .ready       (occ.ready),
+  .free        (occ.free),
+  .sample      (occ.sample),
+  .step        (occ.step)
 );

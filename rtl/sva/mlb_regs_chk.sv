@@ -7,48 +7,48 @@ module mlb_regs_chk
 #(
   parameter int unsigned NUM_CHAINS = 32
 ) (
-  input logic                           clk,
-  input logic                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB
-  input logic                           psel,
-  input logic                           penable,
-  input logic                           pready,
-  input logic                           pslverr,
-  input logic                           irq,
+  input logic psel,
+  input logic penable,
+  input logic pready,
+  input logic pslverr,
+  input logic irq,
 
   // shared access port
-  input logic                           access,
-  input logic                           access_error,
+  input logic access,
+  input logic access_error,
 
   // stored state
   input logic                           status_done,
   input logic                           status_reloaded,
-  input logic [1:0]                     irq_enable,
+  input logic [                    1:0] irq_enable,
   input logic                           reload,
   input logic                           mode,
-  input logic [LFSR_WIDTH-1:0]          seed,
-  input logic [SHIFT_COUNT_WIDTH-1:0]   chain_length,
-  input logic [WINDOW_COUNT_WIDTH-1:0]  window_count,
+  input logic [         LFSR_WIDTH-1:0] seed,
+  input logic [  SHIFT_COUNT_WIDTH-1:0] chain_length,
+  input logic [ WINDOW_COUNT_WIDTH-1:0] window_count,
   input logic [PATTERN_COUNT_WIDTH-1:0] window_patterns,
-  input logic [SETTLE_WIDTH-1:0]        settle,
-  input logic [WEIGHT_WIDTH-1:0]        weight,
-  input logic [NUM_CHAINS-1:0]          mask_next,
-  input logic [MISR_WIDTH-1:0]          expected,
+  input logic [       SETTLE_WIDTH-1:0] settle,
+  input logic [       WEIGHT_WIDTH-1:0] weight,
+  input logic [         NUM_CHAINS-1:0] mask_next,
+  input logic [         MISR_WIDTH-1:0] expected,
 
   // strobes to the sequencer
-  input logic                           start,
-  input logic                           abort,
-  input logic                           arm,
-  input logic                           ring_push,
-  input logic                           ring_pop,
+  input logic start,
+  input logic abort,
+  input logic arm,
+  input logic ring_push,
+  input logic ring_pop,
 
   // register-access crossing
-  input logic                           request_sync,
-  input logic                           execute,
-  input logic                           ack,
-  input logic [DATA_WIDTH-1:0]          ack_rdata,
-  input logic                           ack_error
+  input logic                  request_sync,
+  input logic                  execute,
+  input logic                  ack,
+  input logic [DATA_WIDTH-1:0] ack_rdata,
+  input logic                  ack_error
 );
 
   logic refused;
@@ -71,13 +71,28 @@ module mlb_regs_chk
   // Refused access changes nothing
   // ==========================================================================
   refused_keeps_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refused |=> $stable({reload, mode, seed, chain_length, window_count, window_patterns, settle,
-                         weight, mask_next, expected, irq_enable}));
+  assert property (@(posedge clk) disable iff (!rst_n) refused |=> $stable(
+      {
+        reload,
+        mode,
+        seed,
+        chain_length,
+        window_count,
+        window_patterns,
+        settle,
+        weight,
+        mask_next,
+        expected,
+        irq_enable
+      }
+  ));
 
   refused_keeps_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refused |=> !$fell(status_done) && !$fell(status_reloaded));
+  assert property (@(posedge clk) disable iff (!rst_n) refused |=> !$fell(
+      status_done
+  ) && !$fell(
+      status_reloaded
+  ));
 
   refused_no_strobe :
   assert property (@(posedge clk) refused |-> !(start || abort || arm || ring_push || ring_pop));

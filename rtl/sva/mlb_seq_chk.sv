@@ -5,39 +5,39 @@
 module mlb_seq_chk
   import mlb_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // core handshakes
-    input logic quiesce_req,
-    input logic quiesce_ack,
-    input logic core_reset_req,
-    input logic core_reset_ack,
-    input logic isolate,
+  // core handshakes
+  input logic quiesce_req,
+  input logic quiesce_ack,
+  input logic core_reset_req,
+  input logic core_reset_ack,
+  input logic isolate,
 
-    // register file
-    input logic                           idle,
-    input logic                           done_event,
-    input logic                           reload_event,
-    input logic                           armed,
-    input logic                           set_held,
-    input logic [  SHIFT_COUNT_WIDTH-1:0] chain_length,
-    input logic [ WINDOW_COUNT_WIDTH-1:0] window_count,
-    input logic [PATTERN_COUNT_WIDTH-1:0] window_patterns,
+  // register file
+  input logic                           idle,
+  input logic                           done_event,
+  input logic                           reload_event,
+  input logic                           armed,
+  input logic                           set_held,
+  input logic [  SHIFT_COUNT_WIDTH-1:0] chain_length,
+  input logic [ WINDOW_COUNT_WIDTH-1:0] window_count,
+  input logic [PATTERN_COUNT_WIDTH-1:0] window_patterns,
 
-    // datapath and clock controller
-    input logic prpg_load,
-    input logic misr_sample,
-    input logic occ_load,
-    input logic occ_ready,
+  // datapath and clock controller
+  input logic prpg_load,
+  input logic misr_sample,
+  input logic occ_load,
+  input logic occ_ready,
 
-    // sequencer state
-    input logic                           entry,
-    input logic                           in_pattern,
-    input logic                           first_load,
-    input logic [  SHIFT_COUNT_WIDTH-1:0] shift_left,
-    input logic [PATTERN_COUNT_WIDTH-1:0] pattern_left,
-    input logic [ WINDOW_INDEX_WIDTH-1:0] window
+  // sequencer state
+  input logic                           entry,
+  input logic                           in_pattern,
+  input logic                           first_load,
+  input logic [  SHIFT_COUNT_WIDTH-1:0] shift_left,
+  input logic [PATTERN_COUNT_WIDTH-1:0] pattern_left,
+  input logic [ WINDOW_INDEX_WIDTH-1:0] window
 );
 
   // ==========================================================================
@@ -130,29 +130,29 @@ module mlb_seq_chk
 endmodule
 
 bind mlb_seq mlb_seq_chk u_mlb_seq_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .quiesce_req    (quiesce_req),
-    .quiesce_ack    (regs.quiesce_ack),
-    .core_reset_req (core_reset_req),
-    .core_reset_ack (regs.core_reset_ack),
-    .isolate        (isolate),
-    .idle           (regs.idle),
-    .done_event     (done_event),
-    .reload_event   (regs.reload_event),
-    .armed          (armed),
-    .set_held       (regs.set_held),
-    .chain_length   (regs.chain_length),
-    .window_count   (regs.window_count),
-    .window_patterns(regs.window_patterns),
-    .prpg_load      (dp.prpg_load),
-    .misr_sample    (dp.misr_sample),
-    .occ_load       (occ.load),
-    .occ_ready      (occ.ready),
-    .entry          (state == SEQ_ENTRY),
-    .in_pattern     (in_pattern),
-    .first_load     (first_load),
-    .shift_left     (shift_left),
-    .pattern_left   (pattern_left),
-    .window         (window)
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .quiesce_req    (quiesce_req),
+  .quiesce_ack    (regs.quiesce_ack),
+  .core_reset_req (core_reset_req),
+  .core_reset_ack (regs.core_reset_ack),
+  .isolate        (isolate),
+  .idle           (regs.idle),
+  .done_event     (done_event),
+  .reload_event   (regs.reload_event),
+  .armed          (armed),
+  .set_held       (regs.set_held),
+  .chain_length   (regs.chain_length),
+  .window_count   (regs.window_count),
+  .window_patterns(regs.window_patterns),
+  .prpg_load      (dp.prpg_load),
+  .misr_sample    (dp.misr_sample),
+  .occ_load       (occ.load),
+  .occ_ready      (occ.ready),
+  .entry          (state == SEQ_ENTRY),
+  .in_pattern     (in_pattern),
+  .first_load     (first_load),
+  .shift_left     (shift_left),
+  .pattern_left   (pattern_left),
+  .window         (window)
 );

@@ -67,12 +67,16 @@ module mlb_wbr_chk #(
   mlb_wbr_extest_in_holds :
   assert property (disable iff (!wrstn)
     extest_in && !isolate && !safe && !wbr_update ##1 extest_in && !isolate && !safe
-      |-> $stable(core_func_in));
+      |-> $stable(
+      core_func_in
+  ));
 
   mlb_wbr_extest_out_holds :
   assert property (disable iff (!wrstn)
     extest_out && !isolate && !safe && !wbr_update ##1 extest_out && !isolate && !safe
-      |-> $stable(soc_func_out));
+      |-> $stable(
+      soc_func_out
+  ));
 
 endmodule
 

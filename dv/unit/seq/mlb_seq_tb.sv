@@ -5,68 +5,68 @@
 module mlb_seq_tb
   import mlb_pkg::*;
 #(
-    parameter int unsigned MAX_CHAIN_LENGTH = 1024,
-    parameter bit          WINDOW_SIG_EN    = 1'b1,
-    parameter bit          EDT_EN           = 1'b1
+  parameter int unsigned MAX_CHAIN_LENGTH = 1024,
+  parameter bit          WINDOW_SIG_EN    = 1'b1,
+  parameter bit          EDT_EN           = 1'b1
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // register file stand-in
-    input  logic [  SHIFT_COUNT_WIDTH-1:0] chain_length,
-    input  logic [ WINDOW_COUNT_WIDTH-1:0] window_count,
-    input  logic [PATTERN_COUNT_WIDTH-1:0] window_patterns,
-    input  logic [       SETTLE_WIDTH-1:0] settle,
-    input  logic                           reload,
-    input  logic                           mode,
-    input  logic [         MISR_WIDTH-1:0] expected,
-    input  logic                           cmd_start,
-    input  logic                           cmd_abort,
-    input  logic                           cmd_arm,
-    input  logic                           ring_push,
-    input  logic                           ring_pop,
-    input  logic [         MISR_WIDTH-1:0] ring_wdata,
-    input  logic                           quiesce_ack,
-    input  logic                           core_reset_ack,
-    output logic                           idle,
-    output logic                           armed,
-    output logic                           set_held,
-    output logic                           done_event,
-    output logic                           reload_event,
-    output logic [  STATUS_CODE_WIDTH-1:0] code,
-    output logic                           pass,
-    output logic                           fail,
-    output logic [    NUM_WINDOWS_MAX-1:0] fail_map,
-    output logic [ WINDOW_INDEX_WIDTH-1:0] first_fail,
-    output logic [         MISR_WIDTH-1:0] ring_head,
-    output logic                           extest_sync,
+  // register file stand-in
+  input  logic [  SHIFT_COUNT_WIDTH-1:0] chain_length,
+  input  logic [ WINDOW_COUNT_WIDTH-1:0] window_count,
+  input  logic [PATTERN_COUNT_WIDTH-1:0] window_patterns,
+  input  logic [       SETTLE_WIDTH-1:0] settle,
+  input  logic                           reload,
+  input  logic                           mode,
+  input  logic [         MISR_WIDTH-1:0] expected,
+  input  logic                           cmd_start,
+  input  logic                           cmd_abort,
+  input  logic                           cmd_arm,
+  input  logic                           ring_push,
+  input  logic                           ring_pop,
+  input  logic [         MISR_WIDTH-1:0] ring_wdata,
+  input  logic                           quiesce_ack,
+  input  logic                           core_reset_ack,
+  output logic                           idle,
+  output logic                           armed,
+  output logic                           set_held,
+  output logic                           done_event,
+  output logic                           reload_event,
+  output logic [  STATUS_CODE_WIDTH-1:0] code,
+  output logic                           pass,
+  output logic                           fail,
+  output logic [    NUM_WINDOWS_MAX-1:0] fail_map,
+  output logic [ WINDOW_INDEX_WIDTH-1:0] first_fail,
+  output logic [         MISR_WIDTH-1:0] ring_head,
+  output logic                           extest_sync,
 
-    // datapath stand-in
-    input  logic                  seed_zero,
-    input  logic [MISR_WIDTH-1:0] misr,
-    output logic                  prpg_load,
-    output logic                  prpg_step,
-    output logic                  edt_mode,
-    output logic                  misr_clear,
-    output logic                  misr_sample,
-    output logic                  mask_load,
+  // datapath stand-in
+  input  logic                  seed_zero,
+  input  logic [MISR_WIDTH-1:0] misr,
+  output logic                  prpg_load,
+  output logic                  prpg_step,
+  output logic                  edt_mode,
+  output logic                  misr_clear,
+  output logic                  misr_sample,
+  output logic                  mask_load,
 
-    // production-scan stand-in
-    input  logic edt_aligned,
-    output logic edt_active,
-    output logic edt_shift_tick,
+  // production-scan stand-in
+  input  logic edt_aligned,
+  output logic edt_active,
+  output logic edt_shift_tick,
 
-    // wrapper
-    input  logic extest_in,
-    output logic isolate,
+  // wrapper
+  input  logic extest_in,
+  output logic isolate,
 
-    // core side
-    output logic quiesce_req,
-    output logic core_reset_req,
-    output logic core_clk,
-    output logic core_scan_en,
-    output logic lbist_pass,
-    output logic lbist_fail
+  // core side
+  output logic quiesce_req,
+  output logic core_reset_req,
+  output logic core_clk,
+  output logic core_scan_en,
+  output logic lbist_pass,
+  output logic lbist_fail
 );
 
   mlb_reg_if reg_if ();
@@ -149,31 +149,31 @@ module mlb_seq_tb
   // Units under test
   // ==========================================================================
   mlb_seq #(
-      .MAX_CHAIN_LENGTH(MAX_CHAIN_LENGTH),
-      .WINDOW_SIG_EN   (WINDOW_SIG_EN),
-      .EDT_EN          (EDT_EN)
+    .MAX_CHAIN_LENGTH(MAX_CHAIN_LENGTH),
+    .WINDOW_SIG_EN   (WINDOW_SIG_EN),
+    .EDT_EN          (EDT_EN)
   ) u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .regs          (reg_if),
-      .dp            (dp_if),
-      .occ           (occ_if),
-      .edt           (edt_if),
-      .wrap          (wrap_if),
-      .quiesce_req   (quiesce_req),
-      .core_reset_req(core_reset_req),
-      .lbist_pass    (lbist_pass),
-      .lbist_fail    (lbist_fail)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .regs          (reg_if),
+    .dp            (dp_if),
+    .occ           (occ_if),
+    .edt           (edt_if),
+    .wrap          (wrap_if),
+    .quiesce_req   (quiesce_req),
+    .core_reset_req(core_reset_req),
+    .lbist_pass    (lbist_pass),
+    .lbist_fail    (lbist_fail)
   );
 
   mlb_occ u_occ (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .occ         (occ_if),
-      .regs        (reg_if),
-      .wrap        (wrap_if),
-      .core_clk    (core_clk),
-      .core_scan_en(core_scan_en)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .occ         (occ_if),
+    .regs        (reg_if),
+    .wrap        (wrap_if),
+    .core_clk    (core_clk),
+    .core_scan_en(core_scan_en)
   );
 
 endmodule
