@@ -828,3 +828,22 @@ class MlbEnv:
         trace = self.check_trace(run, result, label)
         self.set_fault(None)
         return trace
+
+
+async def apb_raw_write(env, addr, data):
+    """Zero-wait APB write that completes at the second clk edge from now."""
+    dut = env.dut
+    dut.PSEL.value = 1
+    dut.PENABLE.value = 0
+    dut.PWRITE.value = 1
+    dut.PADDR.value = addr
+    dut.PWDATA.value = data
+    dut.PSTRB.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.PENABLE.value = 1
+    await RisingEdge(dut.clk)
+    error = int(dut.PSLVERR.value)
+    dut.PSEL.value = 0
+    dut.PENABLE.value = 0
+    dut.PWRITE.value = 0
+    return error

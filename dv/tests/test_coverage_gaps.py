@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from mlb_env import (
+    apb_raw_write,
     CMD_ABORT, CMD_START, CODE_ABORTED, RACC_ERROR, RACC_WIDTH, REG, ST_BUSY, ST_DONE,
     MlbEnv, SerialPort, status_code,
 )
@@ -21,25 +22,6 @@ async def setup(dut, **kwargs):
     env = MlbEnv(dut, watchdog_cycles=kwargs.pop("watchdog_cycles", 400000))
     await env.start(**kwargs)
     return env
-
-
-async def apb_raw_write(env, addr, data):
-    """Zero-wait APB write that completes at the second clk edge from now."""
-    dut = env.dut
-    dut.PSEL.value = 1
-    dut.PENABLE.value = 0
-    dut.PWRITE.value = 1
-    dut.PADDR.value = addr
-    dut.PWDATA.value = data
-    dut.PSTRB.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.PENABLE.value = 1
-    await RisingEdge(dut.clk)
-    error = int(dut.PSLVERR.value)
-    dut.PSEL.value = 0
-    dut.PENABLE.value = 0
-    dut.PWRITE.value = 0
-    return error
 
 
 async def watch_high(dut, names, flags):

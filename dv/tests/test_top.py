@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from mlb_env import (
+    apb_raw_write,
     CMD_ABORT, CMD_ARM, CMD_START, CODE_ABORTED, CODE_ERR_CHAIN_LENGTH,
     CODE_ERR_MODE, CODE_ERR_SETTLE, CODE_ERR_WINDOW_COUNT,
     CODE_ERR_WINDOW_PATTERNS, CODE_ERR_ZERO_SEED, CODE_PASS, CTRL_MODE,
@@ -70,25 +71,6 @@ async def first_load_edge(env, max_cycles=20000):
             if samples[e][1] and not samples[e - 1][1]:
                 return e
     raise AssertionError("first load never began")
-
-
-async def apb_raw_write(env, addr, data):
-    """Zero-wait APB write that completes at the second clk edge from now."""
-    dut = env.dut
-    dut.PSEL.value = 1
-    dut.PENABLE.value = 0
-    dut.PWRITE.value = 1
-    dut.PADDR.value = addr
-    dut.PWDATA.value = data
-    dut.PSTRB.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.PENABLE.value = 1
-    await RisingEdge(dut.clk)
-    error = int(dut.PSLVERR.value)
-    dut.PSEL.value = 0
-    dut.PENABLE.value = 0
-    dut.PWRITE.value = 0
-    return error
 
 
 async def sample_cycles(env, cycles, fields):
