@@ -8,7 +8,7 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth faultcov venv clean
+.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov venv clean
 
 all: lint elab test
 
@@ -70,6 +70,10 @@ mutants: venv
 # -----------------------------------------------------------------------------
 synth:
 	bash scripts/synth.sh
+
+pnr: venv
+	bash scripts/pnr.sh
+	VENV=$(VENV) bash scripts/netlist_sim.sh
 
 # -----------------------------------------------------------------------------
 # Fault coverage and aliasing on the testbench core, outside CI

@@ -231,3 +231,145 @@ Not covered
 Placement, clock tree synthesis and routing are not run by ``make synth``.
 Hold with propagated clocks, slew and capacitance limits, and timing with
 extracted parasitics belong to ``make pnr``.
+
+Layout
+======
+
+Flow
+----
+
+``make pnr`` lays out the whole default build (``rtl/mlb.f``, EDT_EN = 1,
+all options present) with the stock OpenROAD flow, from the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The block
+has about 3,800 placed cells, far below 40,000, so it is never split or
+reduced. ``scripts/pnr.sh`` cleans ``build/pnr``, runs the flow's ``finish`` target on
+at most four cores and then runs its own sign-off script on the result
+through the flow's ``run`` target. ``scripts/netlist_sim.sh`` then simulates
+the synthesized netlist. The make target fails if any check below fails or
+if a report is missing.
+
+The floorplan and placement settings are listed below. Other layout
+settings are the flow's defaults for ASAP7.
+
+=====================  =========  ==============================================
+Setting                Value      Effect
+=====================  =========  ==============================================
+CORE_UTILIZATION       45 %       core area from the synthesized cell area
+CORE_ASPECT_RATIO      1          square core
+CORE_MARGIN            2 um       core to die edge
+PLACE_DENSITY          0.60       global placement target density
+=====================  =========  ==============================================
+
+Sign-off checks
+---------------
+
+The sign-off script loads ``6_final.odb`` with the parasitics that OpenRCX
+extracted into ``6_final.spef``, propagates all clocks and checks setup and
+hold at both corners (WC: SS, 0.63 V, 100 C and BC: FF, 0.77 V, 25 C). A
+signal net counts as routed when it has at least two pins and a routed
+wire. The router DRC count is the number of entries in
+``5_route_drc.rpt`` after the last detailed-routing iteration. The results
+of ``make pnr`` are given in the table.
+
+===========================  =========  =========  ======
+Check                        Result     Limit      Status
+===========================  =========  =========  ======
+signal nets routed           4,724      all        pass
+router DRC violations        0          0          pass
+worst setup slack, WC        493.8 ps   0 ps       pass
+worst hold slack, WC         13.0 ps    0 ps       pass
+worst setup slack, BC        912.2 ps   0 ps       pass
+worst hold slack, BC         -0.3 ps    0 ps       FAIL
+clk period                   3,125 ps   3,125 ps   pass
+WRCK period                  20,000 ps  20,000 ps  pass
+unconstrained endpoints      none       none       pass
+===========================  =========  =========  ======
+
+Total negative slack is zero except for hold at BC (-0.3 ps, one
+endpoint). As after synthesis, ``core_clk`` is the only endpoint without a
+delay, because it carries the generated clock, and the check ignores it.
+The clock periods are read back from the final constraints, so a relaxed
+clock fails the run.
+
+The worst setup path is the APB read from PSEL to PRDATA through the
+register decode of mlb_regs, as after synthesis, and it loses about 300 ps
+to the input and output buffers and wiring. The worst hold path at BC runs
+on WRCK from the wrapper select flop in mlb_wsp to the shift stage of
+boundary cell 56. The shift stage sits behind the WBR clock gate, so its
+clock arrives 87 ps after that of the launching flop. The resizer repairs
+hold with zero margin against global-route parasitics, and the extracted
+parasitics leave this path 0.3 ps short.
+
+Cells and area
+--------------
+
+The figures below were measured by ``make pnr``. Cell counts and areas
+exclude tap, filler and decap cells, and utilization is the cell area over
+the core area.
+
+=============================  ===============  ===============
+Figure                         After placement  After routing
+=============================  ===============  ===============
+cells                          3,780            4,617
+utilization                    44.8 %           50.3 %
+cell area                                       744.4 um2
+core                                            38.6 x 38.3 um
+wire length                                     16,295 um
+=============================  ===============  ===============
+
+The placed count is the synthesized netlist plus the flow's input and
+output buffers. Routing adds 837 cells, of which 384 are hold buffers and
+85 belong to the clock trees (30 buffers and 55 load cells). Hold buffers
+are needed mainly on input paths, whose minimum input delay (62.5 ps on
+clk) is below the clock insertion delay at BC (120 ps to 150 ps), and on
+paths into gated clock branches, which are later than the ungated ones.
+
+Gate-level simulation
+---------------------
+
+``scripts/netlist_sim.sh`` runs the synthesized netlist
+(``1_2_yosys.v``) under Icarus with the ASAP7 RVT cell models and
+``empty.v``. Yosys elaborates the harness ``dv/tb/mlb_tb_top.sv`` with
+``mlb_top`` as a black box taken from the netlist, so the netlist replaces
+the RTL and keeps the default parameters. Its safe values are therefore
+zero, and the test expects zero on ``soc_func_out`` during a run. Each test
+runs in its own simulation, so every net starts at X. The results of
+``make pnr`` are listed below.
+
+=====================  ======  ==================================================
+Test                   Result  Checks
+=====================  ======  ==================================================
+test_reset_from_x      pass    some control outputs are X before reset, and all
+                               of them are known for 400 clk cycles after rst_n
+                               and WRSTN have been low for 32 clk cycles
+test_run_good          pass    a good-core run over 1500 register access (4
+                               windows of 8 patterns) matches the model in
+                               verdict, pins, FAIL_INFO, ring and scan trace
+=====================  ======  ==================================================
+
+The control outputs are core_clk, core_scan_en, quiesce_req,
+core_reset_req, lbist_pass, lbist_fail, irq, PREADY, PSLVERR, WSO and WPO.
+The data buses (PADDR, PWDATA, PSTRB, PPROT, WPI, WSI and soc_func_in) stay
+X throughout the reset test. In the run test the RACC data field may read
+X in the status of a completed write, because the netlist shows the
+signature ring there and the ring has no reset. Every other WSO bit must be
+known.
+
+Open items
+----------
+
+The WBR update strobe is gated from inverted WRCK (``u_wbr.u_update_gate``).
+TritonCTS does not trace the clock through the inverter, so the gate output
+drives all 64 update latches without buffers. Its slew is about 660 ps at WC
+against a limit of 320 ps. Timing still closes with 3.2 ns of margin on
+WRCK, but the slew is outside the library tables. The routed netlist
+(``6_final.v``) passes the reset test and the run verdict in zero-delay
+simulation, but the scan monitor sees every core clock pulse one cycle
+early. The likely cause is that the clock buffers add events without delay,
+so the core clock gate samples its enable after the enable flop has
+switched. Static timing shows this path met (8.5 ps at BC), so the routed
+netlist needs an SDF-annotated simulation and is not part of ``make pnr``.
+
+The hold miss at BC should close with a small hold margin for the resizer
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). That setting has not been
+tried.

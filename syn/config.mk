@@ -55,5 +55,8 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+# Hold is repaired against estimated parasitics, so a few picoseconds of
+# margin keep the extracted result clear of zero at the fast corner.
+export HOLD_SLACK_MARGIN = 5
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*

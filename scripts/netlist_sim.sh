@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# =============================================================================
+# netlist_sim.sh : gate-level top-level tests under Icarus
+# =============================================================================
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+root=$(pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
+venv=${VENV:-$root/build/venv}
+results=${PNR_RESULTS:-$root/build/pnr/results/asap7/mlb/default}
+netlist=$(realpath -m "${NETLIST:-$results/1_2_yosys.v}")
+work=$(realpath -m "${NETLIST_WORK:-$root/build/pnr/netlist_sim}")
+models=$flow_home/platforms/asap7/verilog/stdcell
+tests=(test_reset_from_x test_run_good)
+export TMPDIR=/tmp
+export PATH=$venv/bin:$PATH
+
+if [[ ! -f $netlist ]]; then
+  echo "missing $netlist, run scripts/pnr.sh first" >&2
+  exit 1
+fi
+mkdir -p "$work"
+
+# =============================================================================
+# Harness around the netlist
+# =============================================================================
+# The netlist has no parameters, so the overrides on u_dut are removed and
+# the harness keeps the default build.
+harness_src=$work/mlb_tb_top_netlist.sv
+python3 - "$root/dv/tb/mlb_tb_top.sv" "$harness_src" <<'EOF'
+import re
+import sys
+text = open(sys.argv[1]).read()
+text, count = re.subn(r"mlb_top\s*#\(.*?\)\s*u_dut", "mlb_top u_dut", text, flags=re.S)
+if count != 1:
+    sys.exit("mlb_top instance not found in the harness")
+open(sys.argv[2], "w").write(text)
+EOF
+
+# Icarus takes no unpacked array parameters from mlb_pkg, so Yosys
+# elaborates the harness and keeps mlb_top as a black box from the netlist.
+harness=$work/mlb_tb_top_netlist.v
+yosys -q -l "$work/harness.log" -p "
+  read_verilog -lib $netlist
+  read_slang $root/rtl/mlb_pkg.sv $root/dv/tb/mlb_tb_core.sv $harness_src --top mlb_tb_top
+  proc
+  opt_clean
+  write_verilog -noattr $harness"
+
+# =============================================================================
+# Build and run, one simulation per test
+# =============================================================================
+python3 - "$root" "$work" "$harness" "$netlist" "$models" "${tests[@]}" <<'EOF'
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+root, work, harness, netlist, models = (Path(p) for p in sys.argv[1:6])
+tests = sys.argv[6:]
+here = root / "dv" / "tests"
+sys.path.insert(0, str(here))
+os.environ["PYTHONPATH"] = os.pathsep.join([str(here), os.environ.get("PYTHONPATH", "")])
+
+runner = get_runner("icarus")
+runner.build(
+    sources=[harness, netlist, *sorted(models.glob("*RVT*.v")), models / "empty.v"],
+    hdl_toplevel="mlb_tb_top",
+    build_dir=work,
+    timescale=("1ns", "1ps"),
+    always=True,
+    log_file=work / "build.log",
+)
+
+rows = []
+for test in tests:
+    test_dir = work / test
+    xml = test_dir / "results.xml"
+    if xml.exists():
+        xml.unlink()
+    try:
+        runner.test(
+            test_module="test_netlist",
+            hdl_toplevel="mlb_tb_top",
+            hdl_toplevel_lang="verilog",
+            testcase=test,
+            seed=1,
+            build_dir=work,
+            test_dir=test_dir,
+            results_xml=str(xml),
+            log_file=test_dir / "sim.log",
+        )
+    except Exception as error:
+        rows.append((test, "ERROR", str(error).splitlines()[0]))
+        continue
+    verdict, message = "ERROR", "no result"
+    if xml.exists():
+        for case in ElementTree.parse(xml).getroot().iter("testcase"):
+            if case.get("name", "").endswith(test):
+                problem = case.find("failure")
+                if problem is None:
+                    problem = case.find("error")
+                verdict = "PASS" if problem is None else "FAIL"
+                message = "" if problem is None else (problem.get("message") or "").splitlines()[0]
+    rows.append((test, verdict, message))
+
+print()
+print(f"Netlist  {netlist}")
+print(f"{'Test':20}  Result")
+print(f"{'-' * 20}  ------")
+for test, verdict, message in rows:
+    print(f"{test:20}  {verdict}  {message[:200]}")
+sys.exit(0 if all(v == "PASS" for _, v, _ in rows) else 1)
+EOF

@@ -1,0 +1,235 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : ASAP7 place and route with sign-off checks
+# =============================================================================
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+root=$(pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
+work=${PNR_WORK:-$root/build/pnr}
+variant=default
+cores=$(nproc)
+cores=$((cores > 4 ? 4 : cores))
+export TMPDIR=/tmp
+
+run_flow=1
+if [[ ${1:-} == --check-only ]]; then
+  run_flow=0
+fi
+
+results=$work/results/asap7/mlb/$variant
+reports=$work/reports/asap7/mlb/$variant
+logs=$work/logs/asap7/mlb/$variant
+mkdir -p "$work"
+
+flow() {
+  make -f "$flow_home/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$work" \
+    FLOW_VARIANT="$variant" \
+    MLB_FILE_LIST="$root/rtl/mlb.f" \
+    VERILOG_TOP_PARAMS="EDT_EN 1" \
+    NUM_CORES="$cores" \
+    "$@"
+}
+
+# =============================================================================
+# Flow, from synthesis to the final database
+# =============================================================================
+if ((run_flow)); then
+  started=$SECONDS
+  echo "pnr $variant (EDT_EN 1, $cores cores)"
+  flow clean_all >"$work/flow.log" 2>&1
+  if ! flow finish >>"$work/flow.log" 2>&1; then
+    echo "flow stopped, see $work/flow.log and $logs" >&2
+    exit 1
+  fi
+  echo "flow finished in $(((SECONDS - started) / 60)) min"
+fi
+
+for needed in "$results/3_place.odb" "$results/6_final.odb" "$results/6_final.sdc" \
+  "$results/6_final.spef" "$reports/5_route_drc.rpt" "$logs/5_2_route.log"; do
+  if [[ ! -f $needed ]]; then
+    echo "missing $needed, the flow did not finish" >&2
+    exit 1
+  fi
+done
+
+# =============================================================================
+# Sign-off script
+# =============================================================================
+signoff=$work/pnr_signoff.tcl
+cat >"$signoff" <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+if { $::env(PNR_STAGE) eq "place" } {
+  load_design 3_place.odb 3_place.sdc
+} else {
+  load_design 6_final.odb 6_final.sdc
+}
+set_cmd_units -time ps
+set block [ord::get_db_block]
+
+# logic cells and their area
+set physical [dict create]
+foreach name [find_physical_only_masters] {
+  dict set physical $name 1
+}
+set cells 0
+set area 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [dict exists $physical [$master getName]] } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] }]
+}
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+puts "### cells $cells"
+puts "### area [format %.1f [expr { $area / $dbu / $dbu }]]"
+puts "### utilization [format %.1f [expr { 100.0 * $area / [$core dx] / [$core dy] }]]"
+puts "### core [format %.2f [expr { double([$core dx]) / $dbu }]]\
+  [format %.2f [expr { double([$core dy]) / $dbu }]]"
+if { $::env(PNR_STAGE) eq "place" } {
+  exit
+}
+
+# routed signal nets
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$net getITermCount] + [$net getBTermCount] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+    puts "unrouted [$net getName]"
+  } else {
+    incr routed
+  }
+}
+puts "### routed $routed"
+puts "### unrouted $unrouted"
+
+# extracted timing with propagated clocks
+foreach clock [all_clocks] {
+  puts "### period_[get_name $clock] [format %.1f [get_property $clock period]]"
+}
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+foreach corner {WC BC} {
+  puts "### setup_$corner [format %.1f [worst_slack -corner $corner -max]]"
+  puts "### hold_$corner [format %.1f [worst_slack -corner $corner -min]]"
+  puts "### tns_$corner [format %.1f [total_negative_slack -corner $corner -max]]"
+  puts "### ths_$corner [format %.1f [total_negative_slack -corner $corner -min]]"
+}
+puts "### unconstrained_begin"
+check_setup -verbose -unconstrained_endpoints
+puts "### unconstrained_end"
+
+report_checks -corner WC -path_delay max -group_path_count 1 -digits 1
+report_checks -corner BC -path_delay min -group_path_count 1 -digits 1
+report_check_types -max_slew -max_capacitance -violators
+EOF
+
+stage_report() {
+  local stage=$1
+  PNR_STAGE=$stage flow RUN_SCRIPT="$signoff" RUN_LOG_NAME_STEM="pnr_signoff_$stage" run \
+    >"$work/signoff_$stage.log" 2>&1 || {
+    echo "sign-off script failed at $stage, see $work/signoff_$stage.log" >&2
+    exit 1
+  }
+}
+stage_report place
+stage_report final
+
+# =============================================================================
+# Checks and table
+# =============================================================================
+python3 - "$work" "$reports/5_route_drc.rpt" "$logs/5_2_route.log" <<'EOF'
+import re
+import sys
+from pathlib import Path
+
+work, drc_report, route_log = (Path(p) for p in sys.argv[1:4])
+
+
+def values(path):
+    found = {}
+    for line in path.read_text().splitlines():
+        if line.startswith("### "):
+            key, _, value = line[4:].partition(" ")
+            found[key] = value.strip()
+    return found
+
+
+place = values(work / "signoff_place.log")
+final = values(work / "signoff_final.log")
+text = (work / "signoff_final.log").read_text()
+unconstrained = []
+if "unconstrained_begin" in text:
+    block = text.split("### unconstrained_begin", 1)[1].split("### unconstrained_end", 1)[0]
+    unconstrained = sorted(set(re.findall(r"^  (\S+)$", block, re.M)) - {"core_clk"})
+
+violations = len(re.findall(r"^\s*violation type", drc_report.read_text(), re.M))
+lengths = re.findall(r"Total wire length = ([\d.]+) um", route_log.read_text())
+wire = float(lengths[-1]) if lengths else None
+
+rows = []
+failed = False
+
+
+def check(item, value, limit, good):
+    global failed
+    failed |= not good
+    rows.append((item, value, limit, "pass" if good else "FAIL"))
+
+
+def number(key):
+    if key not in final:
+        return None
+    return float(final[key])
+
+
+routed, unrouted = int(final.get("routed", 0)), int(final.get("unrouted", -1))
+check("signal nets routed", f"{routed}", "all", unrouted == 0 and routed > 0)
+check("router DRC violations", f"{violations}", "0", violations == 0)
+for corner in ("WC", "BC"):
+    for kind, label in (("setup", "setup"), ("hold", "hold")):
+        slack = number(f"{kind}_{corner}")
+        check(f"worst {label} slack {corner} (ps)", "-" if slack is None else f"{slack:.1f}", ">= 0",
+              slack is not None and slack >= 0)
+for clock, period in (("clk", 3125.0), ("WRCK", 20000.0)):
+    value = number(f"period_{clock}")
+    check(f"{clock} period (ps)", "-" if value is None else f"{value:.0f}", f"{period:.0f}", value == period)
+check("unconstrained endpoints", " ".join(unconstrained) or "none", "core_clk only", not unconstrained)
+
+info = [
+    ("cells after placement", place.get("cells", "-")),
+    ("cells after routing", final.get("cells", "-")),
+    ("cell area after routing (um2)", final.get("area", "-")),
+    ("utilization after placement (%)", place.get("utilization", "-")),
+    ("utilization after routing (%)", final.get("utilization", "-")),
+    ("core (um)", " x ".join(final.get("core", "- -").split())),
+    ("wire length (um)", "-" if wire is None else f"{wire:.0f}"),
+    ("TNS setup WC / BC (ps)", f"{final.get('tns_WC', '-')} / {final.get('tns_BC', '-')}"),
+    ("TNS hold WC / BC (ps)", f"{final.get('ths_WC', '-')} / {final.get('ths_BC', '-')}"),
+]
+
+width = max(len(r[0]) for r in rows + info)
+print(f"{'Check':{width}}  {'Value':>12}  {'Limit':>13}  Result")
+print(f"{'-' * width}  {'-' * 12}  {'-' * 13}  ------")
+for item, value, limit, verdict in rows:
+    print(f"{item:{width}}  {value:>12}  {limit:>13}  {verdict}")
+print()
+print(f"{'Figure':{width}}  {'Value':>12}")
+print(f"{'-' * width}  {'-' * 12}")
+for item, value in info:
+    print(f"{item:{width}}  {value:>12}")
+sys.exit(1 if failed else 0)
+EOF
