@@ -1,3 +1,6 @@
+// ============================================================================
+// mlb.f : file list, every build
+// ============================================================================
 rtl/mlb_pkg.sv
 rtl/mlb_taps_pkg.sv
 rtl/mlb_wrap_if.sv

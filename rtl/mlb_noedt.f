@@ -1,3 +1,6 @@
+// ============================================================================
+// mlb_noedt.f : file list, builds without the decompressor
+// ============================================================================
 rtl/mlb_pkg.sv
 rtl/mlb_taps_pkg.sv
 rtl/mlb_wrap_if.sv

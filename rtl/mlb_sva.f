@@ -1,3 +1,6 @@
+// ============================================================================
+// mlb_sva.f : file list, bound checkers, every build
+// ============================================================================
 rtl/sva/mlb_edt_chk.sv
 rtl/sva/mlb_occ_chk.sv
 rtl/sva/mlb_regs_chk.sv

@@ -1,3 +1,6 @@
+// ============================================================================
+// mlb_sva_noedt.f : file list, bound checkers without the decompressor
+// ============================================================================
 rtl/sva/mlb_occ_chk.sv
 rtl/sva/mlb_regs_chk.sv
 rtl/sva/mlb_seq_chk.sv
