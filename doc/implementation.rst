@@ -274,31 +274,30 @@ of ``make pnr`` are given in the table.
 ===========================  =========  =========  ======
 Check                        Result     Limit      Status
 ===========================  =========  =========  ======
-signal nets routed           4,724      all        pass
+signal nets routed           all        all        pass
 router DRC violations        0          0          pass
-worst setup slack, WC        493.8 ps   0 ps       pass
-worst hold slack, WC         13.0 ps    0 ps       pass
-worst setup slack, BC        912.2 ps   0 ps       pass
-worst hold slack, BC         -0.3 ps    0 ps       FAIL
+worst setup slack, WC        496.8 ps   0 ps       pass
+worst hold slack, WC         24.4 ps    0 ps       pass
+worst setup slack, BC        914.7 ps   0 ps       pass
+worst hold slack, BC         5.9 ps     0 ps       pass
 clk period                   3,125 ps   3,125 ps   pass
 WRCK period                  20,000 ps  20,000 ps  pass
 unconstrained endpoints      none       none       pass
 ===========================  =========  =========  ======
 
-Total negative slack is zero except for hold at BC (-0.3 ps, one
-endpoint). As after synthesis, ``core_clk`` is the only endpoint without a
-delay, because it carries the generated clock, and the check ignores it.
-The clock periods are read back from the final constraints, so a relaxed
-clock fails the run.
+Total negative slack is zero for setup and hold at both corners. As after
+synthesis, ``core_clk`` is the only endpoint without a delay, because it
+carries the generated clock, and the check ignores it. The clock periods
+are read back from the final constraints, so a relaxed clock fails the
+run.
 
 The worst setup path is the APB read from PSEL to PRDATA through the
-register decode of mlb_regs, as after synthesis, and it loses about 300 ps
-to the input and output buffers and wiring. The worst hold path at BC runs
-on WRCK from the wrapper select flop in mlb_wsp to the shift stage of
-boundary cell 56. The shift stage sits behind the WBR clock gate, so its
-clock arrives 87 ps after that of the launching flop. The resizer repairs
-hold with zero margin against global-route parasitics, and the extracted
-parasitics leave this path 0.3 ps short.
+register decode of mlb_regs, as after synthesis. The tightest hold path at
+BC runs on WRCK from the wrapper select flop in mlb_wsp to the shift stage
+of a boundary cell, whose clock arrives about 87 ps later behind the WBR
+clock gate. The resizer repairs hold against global-route parasitics, so
+``syn/config.mk`` gives it a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
+Without that margin the extracted result was 0.3 ps short at BC.
 
 Cells and area
 --------------
@@ -310,16 +309,16 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          3,780            4,617
-utilization                    44.8 %           50.3 %
-cell area                                       744.4 um2
+cells                          3,780            4,682
+utilization                    44.8 %           50.6 %
+cell area                                       749.1 um2
 core                                            38.6 x 38.3 um
-wire length                                     16,295 um
+wire length                                     16,401 um
 =============================  ===============  ===============
 
 The placed count is the synthesized netlist plus the flow's input and
-output buffers. Routing adds 837 cells, of which 384 are hold buffers and
-85 belong to the clock trees (30 buffers and 55 load cells). Hold buffers
+output buffers. Routing adds 902 cells, most of them hold buffers and
+clock-tree cells. Hold buffers
 are needed mainly on input paths, whose minimum input delay (62.5 ps on
 clk) is below the clock insertion delay at BC (120 ps to 150 ps), and on
 paths into gated clock branches, which are later than the ungated ones.
@@ -360,8 +359,9 @@ Open items
 
 The WBR update strobe is gated from inverted WRCK (``u_wbr.u_update_gate``).
 TritonCTS does not trace the clock through the inverter, so the gate output
-drives all 64 update latches without buffers. Its slew is about 660 ps at WC
-against a limit of 320 ps. Timing still closes with 3.2 ns of margin on
+drives all 64 update latches without buffers. Its slew is about 650 ps at WC
+against a limit of 320 ps, which the flow reports as 65 max-slew
+violations. ``make pnr`` does not check slew. Timing still closes with 3.2 ns of margin on
 WRCK, but the slew is outside the library tables. The routed netlist
 (``6_final.v``) passes the reset test and the run verdict in zero-delay
 simulation, but the scan monitor sees every core clock pulse one cycle
@@ -369,7 +369,3 @@ early. The likely cause is that the clock buffers add events without delay,
 so the core clock gate samples its enable after the enable flop has
 switched. Static timing shows this path met (8.5 ps at BC), so the routed
 netlist needs an SDF-annotated simulation and is not part of ``make pnr``.
-
-The hold miss at BC should close with a small hold margin for the resizer
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). That setting has not been
-tried.

@@ -95,7 +95,9 @@ make lint elab test coverage formal mutants
 ```
 
 Outside CI, `make synth`, `make faultcov` and `make pnr` measure area,
-timing, fault coverage and layout.
+timing, fault coverage and layout. `make pnr` lays out the whole default
+build from `syn/config.mk` and `syn/constraints.sdc`. At about 3,800 placed
+cells it is far below 40,000, so no block is reduced or split.
 
 ## Measured results
 
@@ -114,9 +116,16 @@ timing, fault coverage and layout.
 | Test-plan cover points | all | 44 of 44 | make coverage |
 | Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 | make mutants |
 | Formal proofs (capture pulses, wrapper transparency) | all proved | 5 jobs pass, unbounded | make formal |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
+| Worst setup and hold slack, WC and BC corners, after routing | 0 or more | setup +497 / +915 ps, hold +24.4 / +5.9 ps | make pnr |
+| Synthesized netlist from X in Icarus, one top-level run | control outputs known, run passes | both pass | make pnr |
 
 ## Known issues
 
-No test fails and no target is missed. The four-state tests run on a
-Yosys-elaborated netlist because Icarus 13 cannot read interface ports, so
-X behaviour is checked after elaboration, not on the RTL text.
+No test fails and no target is missed. The items below are open.
+
+| Item | Reason |
+|---|---|
+| 65 max-slew violations on the boundary-register update strobe after layout (about 650 ps against 320 ps) | The update clock gate is driven from inverted WRCK, and the clock-tree builder does not buffer through the inverter. Timing meets with 3.2 ns of margin. `make pnr` does not check slew. |
+| Routed netlist not simulated | The routed netlist needs an SDF-annotated simulation. `make pnr` simulates the synthesized netlist only. |
+| Four-state tests run after elaboration | Icarus 13 cannot read interface ports, so X behaviour is checked on the Yosys-elaborated netlist, not on the RTL text. |
