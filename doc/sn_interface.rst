@@ -1,0 +1,795 @@
+==========================================
+Montbretia scan network node datasheet
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+The scan network node serves one core on a one-way packet bus. Nodes are
+chained, the tester or an on-chip test controller drives the head of the
+chain and the tail returns to it. Every node passes every word on with one
+clk cycle of latency and acts only on the packets that concern it.
+
+A node serves its core in two ways. Its scan host moves one shift cycle of
+the core's scan channels for each scan packet, so that every core on the
+chain shifts from one packet stream. Its memory BIST controller tests the
+core's memories with programmable March algorithms at speed, works out a
+repair with built-in redundancy analysis and drives the memories' repair
+inputs. A node needs neither the LBIST controller nor any other node, and a
+chain of one node is a valid network.
+
+All behaviour in this document is seen at the ports of ``mlb_sn_top``. A
+value given here is the one that tests check. Register names are written
+in capitals and fields as REGISTER.FIELD.
+
+Parameters
+==========
+
+The top level takes the parameters below. All memories of one node share
+one geometry.
+
+==================  ==============================================  =======
+Parameter           Range                                           Default
+==================  ==============================================  =======
+BUS_WIDTH           8, 16 or 32                                     16
+IN_ASYNC            0 or 1, input bridge from sn_in_clk             0
+NUM_CHANNELS        0 to 32 core scan channels                      8
+NUM_MEMS            0 to 4 memories                                 2
+MEM_ADDR_WIDTH      4 to 14                                         10
+MEM_DATA_WIDTH      8 to 64                                         32
+MEM_READ_LATENCY    1 or 2                                          1
+SPARE_ROWS          0 to 2 spare words per memory                   2
+SPARE_COLS          0 to 2 spare bit positions per memory           2
+==================  ==============================================  =======
+
+NUM_CHANNELS = 0 removes the scan host, and NUM_MEMS = 0 removes the memory
+BIST with the analysis and the repair registers, so a node can be a scan
+node, a memory node or both. The core clock gate stays in every build,
+because the core clock must also stop while the collars hold the memories.
+A port group whose option is off keeps a width of one, is driven low and is
+ignored as an input.
+
+Below, W stands for BUS_WIDTH, N for NUM_CHANNELS, AW for MEM_ADDR_WIDTH,
+DW for MEM_DATA_WIDTH, SR for SPARE_ROWS and SC for SPARE_COLS.
+
+Ports
+=====
+
+The ports of ``mlb_sn_top`` are listed below. Directions are seen from the
+node, and M stands for NUM_MEMS (at least one for the widths).
+
+===============  ===  ===========  ===================================================
+Port             Dir  Width        Function
+===============  ===  ===========  ===================================================
+clk              in   1            core functional clock, clocks the whole node
+rst_n            in   1            clk-domain reset, active low
+sn_in_clk        in   1            input clock with IN_ASYNC = 1, else unused
+sn_in_rst_n      in   1            input-side reset with IN_ASYNC = 1, else unused
+sn_in_valid      in   1            input word valid
+sn_in_sop        in   1            input word is the first of a packet
+sn_in_data       in   W            input word
+sn_out_valid     out  1            output word valid
+sn_out_sop       out  1            output word is the first of a packet
+sn_out_data      out  W            output word
+node_id          in   6            node address strap, 0 to 62
+quiesce_req      out  1            asks the core to stop functional traffic
+quiesce_ack      in   1            core has stopped, asynchronous
+core_reset_req   out  1            asks the SoC to hold the core in reset, resets to 1
+core_reset_ack   in   1            the core's reset input is asserted, asynchronous
+core_clk         out  1            clk through the core clock gate
+core_scan_en     out  1            scan enable to the core
+core_scan_in     out  N            scan channel heads
+core_scan_out    in   N            scan channel tails
+scan_mode        out  1            the core is under scan control
+func_mem_en      in   M            functional memory enable, one per memory
+func_mem_we      in   M            functional write enable
+func_mem_addr    in   M x AW       functional address, memory m at bits m*AW
+func_mem_wdata   in   M x DW       functional write data, memory m at bits m*DW
+func_mem_rdata   out  M x DW       read data to the core, equal to mem_rdata
+mem_en           out  M            memory enable
+mem_we           out  M            memory write enable
+mem_addr         out  M x AW       memory address
+mem_wdata        out  M x DW       memory write data
+mem_rdata        in   M x DW       memory read data
+mem_row_en       out  M x SR       spare row enables, memory m spare r at bit m*SR+r
+mem_row_addr     out  M x SR x AW  spare row addresses, in the same order
+mem_col_en       out  M x SC       spare column enables, memory m spare c at m*SC+c
+mem_col_idx      out  M x SC x 6   spare column bit indices, in the same order
+repair_shift     in   1            shift the repair chain one bit
+repair_si        in   1            repair chain serial input
+repair_so        out  1            repair chain serial output
+repair_update    in   1            copy the staging repair into the active repair
+repair_wait      in   1            strap: the release after rst_n waits for repair_update
+mbist_active     out  1            a BIST run is in progress
+mbist_pass       out  1            the last BIST run passed
+mbist_fail       out  1            the last BIST run failed
+===============  ===  ===========  ===================================================
+
+The memory-side ports and the repair ports connect to one memory each. A
+memory samples a request (mem_en high) at a rising clk edge. For a read it
+drives the data on mem_rdata from just after the edge MEM_READ_LATENCY - 1
+edges later until the next edge, so the node samples the data
+MEM_READ_LATENCY edges after the request edge. A spare
+row with its enable set replaces the word at its address. A spare column
+with its enable set replaces the bit position at its index in every word.
+
+Clocks and resets
+=================
+
+Clock domains
+-------------
+
+``clk`` runs at 320 MHz in the reference flow. ``core_clk`` is ``clk``
+through an integrated clock gate and belongs to the same domain. A
+``core_clk`` pulse at a clk edge means that ``core_clk`` rises with that
+edge. With IN_ASYNC = 1 the input ports ``sn_in_valid``, ``sn_in_sop`` and
+``sn_in_data`` are sampled at the rising edge of ``sn_in_clk``, which is
+asynchronous to clk. Otherwise they are sampled at the rising edge of clk.
+``repair_shift``, ``repair_si`` and ``repair_update`` are synchronous to clk.
+``quiesce_ack`` and ``core_reset_ack`` are asynchronous and pass a two-flop
+synchronizer. ``node_id`` and ``repair_wait`` are straps and must not
+change while rst_n is high.
+
+Cycle numbers in this document count rising clk edges. A word "in cycle c"
+is the word presented on ``sn_in_*`` before edge c and sampled at it. An
+output "at edge c" changes just after edge c.
+
+Reset of one domain
+-------------------
+
+``rst_n`` is synchronized to clk inside the node, and its assertion and
+release both take effect two edges after the first edge that samples the
+new level. The first input word that the node takes after reset is the one
+sampled at the third rising edge of clk at which ``rst_n`` is high.
+``sn_in_rst_n`` resets the input side of the bridge and is used only with
+IN_ASYNC = 1. The table gives the effect of each reset alone.
+
+=============  ================================================================
+Reset          Effect
+=============  ================================================================
+rst_n          Every register takes its reset value. sn_out_valid is low and
+               input words are neither acted on nor forwarded. A scan stream or
+               BIST run ends at once, without an exit handshake. core_reset_req
+               is high, the core clock gate is closed, core_scan_en, scan_mode
+               and quiesce_req are low and the collars drive the memories with
+               no request. Both repair stages clear. With IN_ASYNC = 1 the
+               bridge empties both its halves. After reset the node runs the
+               release sequence and forwards from the next start of packet.
+sn_in_rst_n    The bridge empties both its halves, and packets in flight in it
+               are lost. The clk side of the node keeps its state. Writing into
+               the bridge resumes at the next start of packet after both halves
+               have left reset.
+=============  ================================================================
+
+After ``rst_n`` the node forwards words only from the next start of packet,
+so that no tail of a packet leaves it without its header. A packet whose
+start of packet is the first word taken after reset is carried out
+normally.
+
+Release after reset
+-------------------
+
+The node comes out of reset holding the core: core_reset_req is high, the
+core clock is stopped and the collars hold the memories. It then waits for
+core_reset_ack high, and, when ``repair_wait`` is high, also for the first
+``repair_update`` pulse (section 10). It then opens the core clock and
+returns the collars to functional in the same cycle, drops core_reset_req,
+waits for core_reset_ack low and waits for quiesce_ack low. Until the end
+of this sequence STATUS.BUSY reads one and every start is refused. Control
+packets are otherwise served normally during the release.
+
+Integration rules
+-----------------
+
+``core_reset_ack`` high must mean that the core's reset input is asserted,
+so that the core's first clock edge after a scan or a BIST run finds it in
+reset, whether its reset is synchronous or not. The SoC must answer
+core_reset_req after every rst_n, or the node stays busy. The SoC must not
+derive ``rst_n`` from core_reset_req. Two nodes with one node_id on a chain
+are an integration error, and node_id 63 is the broadcast address, which no
+node may carry.
+
+Packet bus
+==========
+
+Framing
+-------
+
+The bus carries ``sn_valid``, ``sn_sop`` and ``sn_data``. Only words with
+valid high count, and idle words (valid low) may appear anywhere, also
+inside a packet. ``sn_sop`` is meaningful only with valid high and marks the
+first header word of a packet. A packet's length is fixed by its header.
+
+A new start of packet before the previous packet is complete makes that
+packet short. A node drops a short packet: it commits no register write,
+shifts nothing, counts nothing and flags nothing. Words after a packet's
+last word and before the next start of packet are forwarded unchanged and
+ignored. Nothing takes effect in a node before the last word of its packet
+has arrived, so a packet cut anywhere, by a reset upstream or by a bridge
+overflow, commits nothing.
+
+A valid word sampled at edge c leaves on ``sn_out_*`` just after edge c,
+so the next node samples it at edge c + 1. It leaves with ``sn_out_sop``
+equal to its sop bit and with its data unchanged except for the fields
+named in this section. Packet order is kept and no word is added or removed. The latency
+through the bridge is given in section 11.
+
+Word order
+----------
+
+A field wider than one bus word is sent least significant word first.
+Payload bit p is bit (p mod W) of payload word (p div W), payload word 0
+being the first word after the header.
+
+Header
+------
+
+The header is 16 bits long and takes H = max(1, 16 / W) words: two words
+at W = 8 and one word at 16 and 32. At W = 32, bits 31:16 of the header word
+are reserved. They are forwarded unchanged and ignored.
+
+=======  =========  ==========================================================
+Bits     Field      Meaning
+=======  =========  ==========================================================
+15:14    TYPE       0 reserved, 1 WRITE, 2 READ, 3 SCAN
+13:8     NODE       node address, 63 broadcast
+7        CAPTURE    SCAN only, a capture follows the shift; zero otherwise
+6:0      REG        register word address, WRITE and READ
+=======  =========  ==========================================================
+
+A packet of the reserved type is ignored by every node and forwarded.
+
+Packet types
+------------
+
+The packet types are listed below with their lengths in valid words,
+header included. D = 32 / W is the number of data words, and PACKET_WORDS
+is SCAN_CTRL.PACKET_WORDS.
+
+======  ==================  ==================  ===========================================
+Type    Words after header  Total at W=8/16/32  Action
+======  ==================  ==================  ===========================================
+WRITE   D data, 1 status    7 / 4 / 3           the addressed node, or every node on
+                                                broadcast, writes the register when the
+                                                status word arrives
+READ    D data, 1 status    7 / 4 / 3           the addressed node replaces the data words
+                                                with the register value
+SCAN    PACKET_WORDS        H + PACKET_WORDS    every node with an active scan host takes
+                                                its slice (section 8)
+======  ==================  ==================  ===========================================
+
+A node is addressed when NODE equals its ``node_id``. It acts on a WRITE
+when it is addressed or NODE is 63, on a READ only when it is addressed,
+and on a SCAN packet whatever NODE holds.
+
+Status word
+-----------
+
+The status word is one bus word. The tester sends it as zero. Bit 0 is
+TAKEN and bit 1 is REFUSED. Every other bit is forwarded unchanged.
+
+A node that acts on a WRITE commits it in the cycle its status word
+arrives, unless the write is refused (section 6.4), and ORs TAKEN, and
+REFUSED if the write was refused, into the status word as it passes. A
+broadcast WRITE thus returns TAKEN if any node took it and REFUSED if any
+node refused it. The data words of a WRITE pass unchanged.
+
+A node that acts on a READ replaces the D data words with the register
+value as it is in the cycle after the last header word, least significant
+word first, and sets TAKEN, and REFUSED for a refused read, in the status
+word. A refused read returns zero data. A broadcast READ is taken by no
+node, and its data and status pass unchanged. A status word with TAKEN
+clear tells the tester that no node had the address.
+
+A WRITE commits in the cycle of its status word, and a READ samples the
+register in the cycle after its header, so a READ that follows a WRITE to
+the same register returns the written value. A READ that is cut short may
+already have had data words replaced downstream, which is harmless because
+nothing commits on it.
+
+Registers
+=========
+
+Every register is 32 bits wide and is named by its word address in the
+REG field. Unused bits read zero and are ignored on write. The access types
+are RW (read and write), RO (read only), WO (write only, reads zero) and
+W1C (write one to clear).
+
+Register map
+------------
+
+The register map is listed below. Registers of a removed option are
+unmapped. "Refused while" names the states in which a write is refused in
+addition to the rules of section 6.4.
+
+=========  ====================  ======  ==========  ============================
+Address    Name                  Access  Reset       Refused while
+=========  ====================  ======  ==========  ============================
+0x00       ID                    RO      0x534E0001  always (read only)
+0x01       CONFIG                RO      build       always (read only)
+0x02       STATUS                RO/W1C  0           never
+0x03       COMMAND               WO      0           see section 6.3
+0x04       SCAN_CTRL             RW      0x00000088  see section 8.1
+0x05       SCAN_PACKETS          RO      0           always
+0x06       SCAN_FAILS            RO      0           always
+0x07       SCAN_FIRST_FAIL       RO      0           always
+0x08       SCAN_FAIL_CHANNELS    RO      0           always
+0x09       MBIST_CTRL            RW      see below   BIST active
+0x0A       MBIST_RESULT          RO      0           always
+0x0B       MBIST_FIRST           RO      0           always
+0x0C       MBIST_FIRST_BITS0     RO      0           always
+0x0D       MBIST_FIRST_BITS1     RO      0           always
+0x0E       MBIST_FAILS0          RO      0           always
+0x0F       MBIST_FAILS1          RO      0           always
+0x10-0x13  MARCH0 to MARCH3      RW      March C-    BIST active
+0x18+2m    REPAIR_ROWS m         RW      0           BIST active, repair_shift high
+0x19+2m    REPAIR_COLS m         RW      0           BIST active, repair_shift high
+=========  ====================  ======  ==========  ============================
+
+Registers 0x04 to 0x08 are mapped only with N > 0. Registers 0x09 to 0x13
+are mapped only with NUM_MEMS > 0, and REPAIR_ROWS m and REPAIR_COLS m only
+for m below NUM_MEMS. Every other address is unmapped.
+
+Fields
+------
+
+The fields of each register are listed below.
+
+====================  =======  ===================================================
+Register              Bits     Field
+====================  =======  ===================================================
+ID                    31:16    BLOCK, 0x534E
+ID                    15:0     VERSION, 0x0001
+CONFIG                1:0      BUS, 0 for W = 8, 1 for 16, 2 for 32
+CONFIG                2        IN_ASYNC
+CONFIG                8:3      NUM_CHANNELS
+CONFIG                11:9     NUM_MEMS
+CONFIG                15:12    MEM_ADDR_WIDTH
+CONFIG                22:16    MEM_DATA_WIDTH
+CONFIG                23       MEM_READ_LATENCY is 2
+CONFIG                25:24    SPARE_ROWS
+CONFIG                27:26    SPARE_COLS
+STATUS                0        SCAN_READY, RO, the scan host takes slices
+STATUS                1        BIST_ACTIVE, RO, equal to mbist_active
+STATUS                2        BUSY, RO, a handshake sequence is running or the
+                               node holds the core
+STATUS                3        BIST_PASS, RO, equal to mbist_pass
+STATUS                4        BIST_FAIL, RO, equal to mbist_fail
+STATUS                8        BIST_DONE, W1C, a BIST run has ended
+STATUS                9        SCAN_FAIL, W1C, a compare failed or an overrun
+STATUS                10       OVERRUN, W1C, a slice broke the spacing rule
+STATUS                11       OVERFLOW, W1C, the bridge dropped a packet's words
+STATUS                12       REPAIR_STRAY, W1C, repair_update came while the core
+                               was not held
+COMMAND               0        BIST_START
+COMMAND               1        ABORT
+COMMAND               2        APPLY
+SCAN_CTRL             0        ENABLE
+SCAN_CTRL             1        MODE, 0 UNLOAD, 1 COMPARE
+SCAN_CTRL             4:2      SETTLE, 1 to 6, reset 2
+SCAN_CTRL             10:5     PACKET_WORDS, 1 to 63, reset 4
+SCAN_CTRL             21:11    SLICE_OFFSET, first payload bit of the slice
+SCAN_PACKETS          23:0     slices taken since enable, saturating
+SCAN_FAILS            15:0     failing packets since enable, saturating
+SCAN_FIRST_FAIL       23:0     number of the first failing packet, from 0
+SCAN_FAIL_CHANNELS    N-1:0    failing channels of that packet
+MBIST_CTRL            3:0      SELECT, one bit per memory, reset all present
+MBIST_CTRL            5:4      BACKGROUND, reset 0
+MBIST_CTRL            6        REPAIR_EN, reset 0
+MBIST_RESULT          4m+3:4m  result code of memory m
+MBIST_FIRST           0        VALID, a fail was seen in a test pass
+MBIST_FIRST           2:1      MEM, memory of the first fail
+MBIST_FIRST           17:4     ADDR, address of the first fail
+MBIST_FIRST_BITS0     31:0     failing bits 31:0 of the first fail
+MBIST_FIRST_BITS1     31:0     failing bits 63:32 of the first fail
+MBIST_FAILS0          15:0     failing reads of memory 0 in its test pass
+MBIST_FAILS0          31:16    same for memory 1
+MBIST_FAILS1          15:0     same for memory 2
+MBIST_FAILS1          31:16    same for memory 3
+MARCHk                15:0     March element 2k
+MARCHk                31:16    March element 2k+1
+REPAIR_ROWS m         16r+15   spare row r enable, r below SR
+REPAIR_ROWS m         16r+13:  spare row r address, r below SR
+                      16r
+REPAIR_COLS m         8c+7     spare column c enable, c below SC
+REPAIR_COLS m         8c+5:8c  spare column c bit index, c below SC
+====================  =======  ===================================================
+
+SELECT bits of absent memories, address bits at and above AW, and entries
+of absent spares read zero and ignore writes. The fail counts saturate at
+0xFFFF. Writing one to a W1C bit clears it, and writing zero leaves it. A
+write to STATUS is always taken and writes only its W1C bits.
+
+Commands
+--------
+
+A write to COMMAND carries one command bit. A write with no bit or with
+more than one bit set is refused.
+
+===========  ====================================================================
+Command      Effect, and when it is refused
+===========  ====================================================================
+BIST_START   Starts a BIST run (section 9). Refused without memories, while the
+             node is busy (STATUS.BUSY), with SELECT zero, or when element 0 of
+             the program has no operation.
+ABORT        Stops a BIST run (section 9.5) or, with the scan host enabled,
+             disables it as a SCAN_CTRL write with ENABLE zero does. Refused
+             when neither is active.
+APPLY        Copies every staging repair stage into its active stage, wrapped
+             in the entry and exit handshakes (section 10). Refused without
+             memories and while the node is busy.
+===========  ====================================================================
+
+Refused writes and reads
+------------------------
+
+A refused write changes nothing and sets REFUSED in its status word. A
+refused read returns zero data with REFUSED set. The table gives every
+refusal rule.
+
+=======================================  =============================================
+Access                                   Refused when
+=======================================  =============================================
+read or write of an unmapped address     always
+write of a read-only register            always
+SCAN_CTRL write                          see section 8.1
+MBIST_CTRL or MARCHk write               a BIST run is active (mbist_active high)
+MARCHk write                             an element has 7 in its operation count
+REPAIR_ROWS or REPAIR_COLS write         a BIST run is active, or repair_shift is high
+                                         in the commit cycle, or an enabled column
+                                         has a bit index of DW or more
+COMMAND write                            see section 6.3
+=======================================  =============================================
+
+Requests that meet
+------------------
+
+Control packets commit one at a time, in the order they pass the node, so
+two packet requests never meet. The outcomes where a packet meets an event
+of the node are given below.
+
+=============================================  ===================================
+Requests in the same cycle                     Outcome
+=============================================  ===================================
+W1C write and the event that sets the bit      the bit is set
+READ sample and a counter or status update     the READ returns the value before
+                                               the update
+repair register write and repair_shift high    the write is refused
+repair_update and an APPLY copy                one copy, the same result
+ABORT and the last pass of a run ending        the run ends, finished results
+                                               stand
+SCAN_CTRL disable and a pulse sequence         the sequence completes, then the
+                                               exit handshake runs
+=============================================  ===================================
+
+Core handshakes
+===============
+
+The node takes the core's clock and memories only after a quiesce
+handshake, and gives them back only through a core reset. While the node
+holds the core, the core clock gate is closed except for scan pulses, and
+every collar drives its memory from the March engine, which sends no
+request outside a run.
+
+Entry
+-----
+
+Enabling the scan host, BIST_START and APPLY run the entry. The node raises
+quiesce_req and waits for quiesce_ack high. In the cycle after it sees the
+acknowledge, the core clock gate closes and the collars switch to the
+engine. The edge at which the gate closes carries the core's last
+free-running pulse. For the scan host, scan_mode and core_scan_en rise at
+that edge, and at the next edge the scan-out register loads the chain tails
+and STATUS.SCAN_READY rises. For a BIST run, the engine starts. For APPLY,
+the copy is made.
+
+Exit
+----
+
+Disabling the scan host, the end of a BIST run, an abort and the end of
+APPLY run the exit. core_scan_en and scan_mode fall and core_reset_req rises
+while the core clock is still stopped and the collars still hold the
+memories. After the node sees core_reset_ack high, the core clock runs
+free and the collars return to functional in the same cycle. The node then
+drops core_reset_req, waits for core_reset_ack low, drops quiesce_req and
+waits for quiesce_ack low. The node is idle again, and STATUS.BUSY falls,
+in the cycle after it sees quiesce_ack low.
+
+No core_clk pulse occurs from the last scan pulse or BIST operation to the
+edge at which the node sees core_reset_ack, and the collars hold the
+memories until that edge. An entry that is cut by a disable or an abort
+completes, and the exit follows at once.
+
+The acknowledge inputs pass a two-flop synchronizer, so each wait takes at
+least two cycles after the input changes.
+
+Scan host
+=========
+
+Configuration
+-------------
+
+The scan host is configured by SCAN_CTRL. A write while the scan host is
+enabled (ENABLE reads one) is refused unless it has ENABLE zero, and then it
+changes only ENABLE and disables the host. A write while the host is
+disabled is refused when SETTLE is outside 1 to 6, when PACKET_WORDS is
+zero, or when the slice does not fit in the payload, that is when
+SLICE_OFFSET plus the slice length (N in UNLOAD mode, 3N in COMPARE mode) is
+more than PACKET_WORDS x W. A write with ENABLE one is also refused while the
+node is busy or a BIST run is active. A taken write with ENABLE one clears
+SCAN_PACKETS, SCAN_FAILS, SCAN_FIRST_FAIL, SCAN_FAIL_CHANNELS, STATUS.SCAN_FAIL
+and STATUS.OVERRUN and runs the entry. Disabling runs the exit.
+
+PACKET_WORDS also sets the length of SCAN packets for the node's framing,
+so it must hold the same value in every node of a stream, also in nodes
+whose scan host is disabled.
+
+Slice layout
+------------
+
+A node's slice is a run of consecutive payload bits that starts at
+SLICE_OFFSET, which may be any bit. The slice bit s is payload bit
+SLICE_OFFSET + s, and channel j is core_scan_in[j] and core_scan_out[j].
+
+=======  ===========  ====================================================
+Mode     Slice bits   Contents
+=======  ===========  ====================================================
+UNLOAD   N            bit j: scan-in of channel j, replaced on the way out
+                      by the scan-out of channel j
+COMPARE  3N           bit j: scan-in of channel j; bit N+j: expected value
+                      of channel j; bit 2N+j: care bit of channel j
+=======  ===========  ====================================================
+
+The scan-out bits inserted for a packet, and compared in it, are the chain
+tails as they were before that packet's own shift pulse. The first packet
+after the entry thus unloads the tails that the core held when it was
+stopped. In COMPARE mode the slice passes unchanged, and channel j fails
+when its care bit is set and its scan-out bit differs from its expected
+bit. A packet with at least one failing channel is a failing packet.
+
+Taking a slice
+--------------
+
+A slice is taken when STATUS.SCAN_READY is high in the cycle of its first
+word, the first word of the slice being payload word SLICE_OFFSET div W,
+and its packet completes. A SCAN packet that passes while the host is not
+ready is ignored and passes unchanged.
+
+The slice bits are held until the last payload word of the packet has
+arrived. Then, for a taken slice:
+
+* SCAN_PACKETS counts it, and in COMPARE mode a failing packet sets
+  STATUS.SCAN_FAIL, counts in SCAN_FAILS and, if it is the first since
+  enable, records its number (the SCAN_PACKETS value before the count) in
+  SCAN_FIRST_FAIL and its failing channels in SCAN_FAIL_CHANNELS.
+* The scan-in bits drive core_scan_in and one core_clk pulse follows with
+  core_scan_en high.
+* After a packet with CAPTURE set, core_scan_en falls for SETTLE cycles and
+  a launch and a capture pulse follow on consecutive edges.
+* The scan-out register reloads from the settled chain tails.
+
+Pulse timing
+------------
+
+With L the cycle of the last payload word of a taken slice and S the value
+of SETTLE, the node drives the core as listed below.
+
+=========================  ==================  =================================
+Event                      Without capture     With capture
+=========================  ==================  =================================
+core_scan_in changes       edge L              edge L
+shift pulse                edge L + 1          edge L + 1
+core_scan_en falls         none                edge L + 2
+launch pulse               none                edge L + 2 + S
+capture pulse              none                edge L + 3 + S
+core_scan_en rises         none                edge L + 4 + S
+scan-out register loads    edge L + 2          edge L + 4 + S
+=========================  ==================  =================================
+
+core_scan_en is thus low for exactly S cycles before the launch edge, and
+the chain tails have one full cycle to settle after the last pulse before
+the scan-out register loads them.
+
+Spacing rule
+------------
+
+The first word of the node's next slice must arrive in cycle L + 4 or
+later after a packet without capture, and in cycle L + S + 6 or later after
+a packet with capture. A stream that keeps this rule never reads a stale
+tail, and its shift pulses are at least four cycles apart. The rule holds
+per node, so a stream must keep it for the node with the largest
+requirement.
+
+A slice whose first word arrives earlier is an overrun. If its packet
+completes, the node sets STATUS.OVERRUN and STATUS.SCAN_FAIL, inserts no
+unload bits, shifts nothing and counts nothing, and from then on takes no
+slice until the host is disabled and enabled again. The core clock stays
+stopped. An overrun in a packet that is cut short leaves no trace.
+
+A stream sustains one shift per packet whenever its packets keep the
+spacing rule. On a stream without idle words the next slice's first word
+arrives H + (SLICE_OFFSET div W) + 1 cycles after L, so the rule holds with
+no idle words when that sum is at least 4 and no capture follows.
+
+Memory BIST
+===========
+
+March program
+-------------
+
+The program is up to eight March elements, held in MARCH0 to MARCH3. Each
+element has the layout below. The program ends at the first element whose
+operation count is zero.
+
+=======  ==========  ==========================================================
+Bits     Field       Meaning
+=======  ==========  ==========================================================
+15       DOWN        0 addresses ascending from 0, 1 descending from 2^AW - 1
+14:12    COUNT       operations per address, 1 to 6, 0 ends the program
+11:0     OPS         operation k in bits 2k+1:2k, for k below COUNT
+=======  ==========  ==========================================================
+
+An operation has two bits. Bit 1 is one for a write and zero for a read,
+and bit 0 is one for the inverse of the background and zero for the
+background itself. A read expects the data named by its bit 0. The reset
+program is March C-, 10N operations, as listed below.
+
+=========  ==========  ======================
+Register   Value       Elements
+=========  ==========  ======================
+MARCH0     0x200C1002  (w0), up (r0, w1)
+MARCH1     0xA00C2009  up (r1, w0), down (r0, w1)
+MARCH2     0x1000A009  down (r1, w0), (r0)
+MARCH3     0x00000000  none
+=========  ==========  ======================
+
+Backgrounds
+-----------
+
+The background gives the value of bit b of the word at address a. The
+inverse background is its complement.
+
+======  ===============  ==========================
+Code    Background       Bit b at address a
+======  ===============  ==========================
+0       solid            0
+1       checkerboard     (a mod 2) xor (b mod 2)
+2       row stripe       a mod 2
+3       column stripe    b mod 2
+======  ===============  ==========================
+
+Run
+---
+
+BIST_START runs the entry. The engine then tests the memories selected by
+MBIST_CTRL.SELECT one at a time, in index order. For each memory it runs the
+program in a test pass, and, with REPAIR_EN set, in a verify pass where the
+analysis found a repair (section 10). Within an element the engine issues
+one operation per clk cycle, reads and writes back to back, every address
+taking the element's operations in order before the next address. Between
+two elements it inserts at most two idle cycles. When the last pass has
+drained, the run ends with the exit, and mbist_active falls in the cycle in
+which STATUS.BUSY falls. MBIST_CTRL and the program hold for the whole run.
+
+Every read is compared with its expected word. A read whose data differs
+is a failing read, and its failing bits are the XOR of the two words. In the
+test pass every failing read counts in the memory's fail count, and the
+first failing read of the run is recorded in MBIST_FIRST and
+MBIST_FIRST_BITS0 and 1. BIST_START clears the fail counts, the first-fail
+record, MBIST_RESULT, STATUS.BIST_DONE, mbist_pass and mbist_fail.
+
+A pass over a memory of 2^AW words with a program of P operations takes at
+most P x 2^AW + 2E cycles from its first to its last memory request, with E
+the number of elements. For March C- on a 1,024-word memory that is at most
+10 x 1,024 + 12 cycles, inside the limit of 10 x 1,024 + 32.
+
+Result codes
+------------
+
+Each memory has a result code in MBIST_RESULT.
+
+====  =================  ======================================================
+Code  Name               Meaning
+====  =================  ======================================================
+0     NOT_RUN            not selected, not reached, or stopped by ABORT
+1     GOOD               no failing read in the test pass
+2     FAIL               failing reads, REPAIR_EN clear
+3     REPAIRED           failing reads, repair found, verify pass clean
+4     UNREPAIRABLE       failing reads and no repair with the spares
+5     FAIL_AFTER_REPAIR  repair found, failing reads in the verify pass
+====  =================  ======================================================
+
+When the run ends without abort, mbist_pass is set if every selected
+memory is GOOD or REPAIRED and mbist_fail is set otherwise. Either is set
+in the cycle mbist_active falls, together with STATUS.BIST_DONE. After an
+abort neither is set.
+
+Abort
+-----
+
+ABORT during a run stops the engine: it issues no memory request after the
+cycle following the commit of the ABORT. The pipeline drains and the exit
+follows. Memories that had finished keep their codes, and the memory under
+test and those after it read NOT_RUN.
+
+Collars outside a run
+---------------------
+
+While the node does not hold the core, each collar passes func_mem_en,
+func_mem_we, func_mem_addr and func_mem_wdata to the memory unchanged, in
+the same cycle. func_mem_rdata always equals mem_rdata. While the node holds
+the core, functional requests are ignored and the memory sees only the
+engine's requests.
+
+Redundancy analysis and repair
+==============================
+
+Repair stages
+-------------
+
+Each memory has two repair stages, each holding the enable and address of
+every spare row and the enable and bit index of every spare column. The
+staging stage is what REPAIR_ROWS m and REPAIR_COLS m read and write and
+what the serial repair chain shifts. The active stage drives mem_row_en,
+mem_row_addr, mem_col_en and mem_col_idx at all times. Reset clears both
+stages.
+
+The active stage changes only while the node holds the core, in these
+cases:
+
+* With REPAIR_EN set, both stages of a memory clear when its test pass
+  starts, so that the pass sees the bare array, and both load from the
+  analysis when the pass ends with a repair found.
+* ``repair_update`` copies every staging stage into its active stage when
+  it comes while core_reset_req is high and the node has seen
+  core_reset_ack high with the core clock stopped. This is the case in the
+  release after rst_n and in every exit before the clock runs free.
+* APPLY runs the entry, copies every staging stage into its active stage
+  and runs the exit.
+
+A ``repair_update`` at any other time is ignored and sets
+STATUS.REPAIR_STRAY.
+
+Serial repair chain
+-------------------
+
+The chain holds every staging stage, memory 0 nearest repair_so. Within a
+memory it holds spare rows 0 to SR-1 and then spare columns 0 to SC-1, each
+entry with its address or bit index least significant bit first and its
+enable last. A pulse of repair_shift sampled at a clk edge shifts the chain
+one bit toward repair_so and takes repair_si in at the far end. repair_so
+shows the bit nearest it at all times. The chain is 
+NUM_MEMS x (SR x (AW + 1) + SC x (6 + 1)) bits long, 68 bits in the default
+build. While a BIST run is active, repair_shift is ignored.
+
+A fuse controller loads a repair after power-up as follows. It holds
+repair_wait high, and after rst_n rises it shifts the chain in with
+repair_shift and repair_si, and pulses repair_update for one cycle. The node
+copies the staging stages into the active stages, opens the core clock and
+releases the core as in section 4.3. To read a repair for programming, the
+fuse controller shifts the chain out on repair_so and shifts the same bits
+back in.
+
+Analysis
+--------
+
+The analysis takes the failing reads of a memory's test pass. A failing
+read marks one failing cell per failing bit, at its address and bit index.
+At the end of the pass the node chooses a set of at most SR spare rows and
+SC spare columns that covers every failing cell, where a row covers every
+cell at its address and a column every cell at its bit index. Among the
+covering sets it takes the one with the fewest spares in total, then the one
+with more rows, then the one whose sorted row addresses are lowest in
+lexicographic order, then the one whose sorted column indices are lowest.
+Spare rows take the chosen addresses in ascending order from spare row 0
+and spare columns take the chosen indices in ascending order from spare
+column 0. Unused spares have their enable and address or index zero. If no
+covering set exists, the memory is UNREPAIRABLE and both its stages stay
+clear.
+
+Input bridge
+============
+
+The bridge section is completed with the bridge.
