@@ -48,8 +48,11 @@ NUM_CHANNELS = 0 removes the scan host, and NUM_MEMS = 0 removes the memory
 BIST with the analysis and the repair registers, so a node can be a scan
 node, a memory node or both. The core clock gate stays in every build,
 because the core clock must also stop while the collars hold the memories.
-A port group whose option is off keeps a width of one, is driven low and is
-ignored as an input.
+With N = 0 only core_scan_in and core_scan_out are removed, core_scan_en
+and scan_mode stay low, and core_clk works as in every build. With
+NUM_MEMS = 0 the memory ports and the repair chain are removed, and with SR
+or SC zero the spare row or column ports. A removed port keeps a width of
+one per memory, is driven low and is ignored as an input.
 
 Below, W stands for BUS_WIDTH, N for NUM_CHANNELS, AW for MEM_ADDR_WIDTH,
 DW for MEM_DATA_WIDTH, SR for SPARE_ROWS and SC for SPARE_COLS.
@@ -111,7 +114,10 @@ The memory-side ports and the repair ports connect to one memory each. A
 memory samples a request (mem_en high) at a rising clk edge. For a read it
 drives the data on mem_rdata from just after the edge MEM_READ_LATENCY - 1
 edges later until the next edge, so the node samples the data
-MEM_READ_LATENCY edges after the request edge. A spare
+MEM_READ_LATENCY edges after the request edge. Where a spare column and a
+spare row both cover a cell, the spare column holds it, and where two
+enabled spares of one kind name the same address or index, the lower
+numbered spare holds it. A spare
 row with its enable set replaces the word at its address. A spare column
 with its enable set replaces the bit position at its index in every word.
 
@@ -166,27 +172,35 @@ sn_in_rst_n    The bridge empties both its halves, and packets in flight in it
 After ``rst_n`` the node forwards words only from the next start of packet,
 so that no tail of a packet leaves it without its header. A packet whose
 start of packet is the first word taken after reset is carried out
-normally.
+normally. ``repair_shift`` and ``repair_update`` are ignored in the same
+cycles as input words, so the first shift or update taken is the one
+sampled at the third rising edge of clk at which rst_n is high. With
+IN_ASYNC = 1 the first word after either reset is given in section 11.
 
 Release after reset
 -------------------
 
 The node comes out of reset holding the core: core_reset_req is high, the
 core clock is stopped and the collars hold the memories. It then waits for
-core_reset_ack high, and, when ``repair_wait`` is high, also for the first
-``repair_update`` pulse (section 10). It then opens the core clock and
-returns the collars to functional in the same cycle, drops core_reset_req,
-waits for core_reset_ack low and waits for quiesce_ack low. Until the end
-of this sequence STATUS.BUSY reads one and every start is refused. Control
-packets are otherwise served normally during the release.
+core_reset_ack high, and, when ``repair_wait`` is high, also for a
+``repair_update`` pulse (section 10), which is taken at any time from the
+end of reset until the clock opens. It then opens the core clock and
+returns the collars to functional in the same cycle, and keeps
+core_reset_req high for two more edges, so the core receives at least two
+clock edges with its reset asserted. It then drops core_reset_req, waits
+for core_reset_ack low and waits for quiesce_ack low. Until the end of this
+sequence STATUS.BUSY reads one and every start is refused. Control packets
+are otherwise served normally during the release.
 
 Integration rules
 -----------------
 
 ``core_reset_ack`` high must mean that the core's reset input is asserted,
 so that the core's first clock edge after a scan or a BIST run finds it in
-reset, whether its reset is synchronous or not. The SoC must answer
-core_reset_req after every rst_n, or the node stays busy. The SoC must not
+reset, whether its reset is synchronous or not. The core's reset must be
+asserted without core_clk, because the core clock is stopped until the
+node sees the acknowledge. The SoC must answer core_reset_req after every
+rst_n, or the node stays busy. The SoC must not
 derive ``rst_n`` from core_reset_req. Two nodes with one node_id on a chain
 are an integration error, and node_id 63 is the broadcast address, which no
 node may carry.
@@ -213,7 +227,8 @@ overflow, commits nothing.
 A valid word sampled at edge c leaves on ``sn_out_*`` just after edge c,
 so the next node samples it at edge c + 1. It leaves with ``sn_out_sop``
 equal to its sop bit and with its data unchanged except for the fields
-named in this section. Packet order is kept and no word is added or removed. The latency
+named in this section. Packet order is kept, and a node adds or removes no
+word. Only the bridge drops words, as section 11 states. The latency
 through the bridge is given in section 11.
 
 Word order
@@ -457,12 +472,21 @@ W1C write and the event that sets the bit      the bit is set
 READ sample and a counter or status update     the READ returns the value before
                                                the update
 repair register write and repair_shift high    the write is refused
-repair_update and an APPLY copy                one copy, the same result
+repair register write and repair_update        the copy takes the stage as it
+                                               was before the write
+repair_shift and repair_update                 the copy takes the stage as it
+                                               was before the shift
 ABORT and the last pass of a run ending        the run ends, finished results
                                                stand
-SCAN_CTRL disable and a pulse sequence         the sequence completes, then the
-                                               exit handshake runs
+ABORT during the exit of a finished run        taken, no effect
+SCAN_CTRL disable or ABORT and a pulse         the sequence completes, with
+sequence, also in SETTLE or between launch     launch and capture, then the
+and capture                                    exit runs
 =============================================  ===================================
+
+The fuse controller must not shift the repair chain while control packets
+write repair registers, because a write that commits between two shift
+pulses is taken.
 
 Core handshakes
 ===============
@@ -478,12 +502,17 @@ Entry
 
 Enabling the scan host, BIST_START and APPLY run the entry. The node raises
 quiesce_req and waits for quiesce_ack high. In the cycle after it sees the
-acknowledge, the core clock gate closes and the collars switch to the
-engine. The edge at which the gate closes carries the core's last
-free-running pulse. For the scan host, scan_mode and core_scan_en rise at
-that edge, and at the next edge the scan-out register loads the chain tails
-and STATUS.SCAN_READY rises. For a BIST run, the engine starts. For APPLY,
-the copy is made.
+acknowledge (edge G), the core clock gate closes and the collars switch to
+the engine. Edge G carries the core's last free-running pulse. For the
+scan host, scan_mode and core_scan_en rise at edge G, the scan-out register
+loads the chain tails at edge G + 1 and STATUS.SCAN_READY rises at edge
+G + 2, so the first shift pulse comes at edge G + 4 or later. For a BIST
+run, the engine starts. For APPLY, the copy is made.
+
+A disable or an ABORT that commits before the node has seen quiesce_ack
+abandons the entry: the node drops quiesce_req, waits for quiesce_ack low
+and returns to idle without taking the core. An aborted BIST run then ends
+with BIST_DONE set and the previous results standing.
 
 Exit
 ----
@@ -492,15 +521,15 @@ Disabling the scan host, the end of a BIST run, an abort and the end of
 APPLY run the exit. core_scan_en and scan_mode fall and core_reset_req rises
 while the core clock is still stopped and the collars still hold the
 memories. After the node sees core_reset_ack high, the core clock runs
-free and the collars return to functional in the same cycle. The node then
-drops core_reset_req, waits for core_reset_ack low, drops quiesce_req and
-waits for quiesce_ack low. The node is idle again, and STATUS.BUSY falls,
-in the cycle after it sees quiesce_ack low.
+free and the collars return to functional in the same cycle. Two edges
+later the node drops core_reset_req, so the core receives at least two
+clock edges with its reset asserted. It then waits for core_reset_ack low,
+drops quiesce_req and waits for quiesce_ack low. The node is idle again,
+and STATUS.BUSY falls, in the cycle after it sees quiesce_ack low.
 
 No core_clk pulse occurs from the last scan pulse or BIST operation to the
 edge at which the node sees core_reset_ack, and the collars hold the
-memories until that edge. An entry that is cut by a disable or an abort
-completes, and the exit follows at once.
+memories until that edge.
 
 The acknowledge inputs pass a two-flop synchronizer, so each wait takes at
 least two cycles after the input changes.
@@ -520,11 +549,12 @@ SLICE_OFFSET plus the slice length (N in UNLOAD mode, 3N in COMPARE mode) is
 more than PACKET_WORDS x W. A write with ENABLE one is also refused while the
 node is busy or a BIST run is active. A taken write with ENABLE one clears
 SCAN_PACKETS, SCAN_FAILS, SCAN_FIRST_FAIL, SCAN_FAIL_CHANNELS, STATUS.SCAN_FAIL
-and STATUS.OVERRUN and runs the entry. Disabling runs the exit.
+and STATUS.OVERRUN and runs the entry. Disabling runs the exit, and
+STATUS.SCAN_READY falls at the edge at which the disabling write commits.
 
-PACKET_WORDS also sets the length of SCAN packets for the node's framing,
-so it must hold the same value in every node of a stream, also in nodes
-whose scan host is disabled.
+PACKET_WORDS also sets the length of SCAN packets in the node's framing.
+It matters only while the host is enabled, and must then equal the
+stream's payload length.
 
 Slice layout
 ------------
@@ -554,16 +584,22 @@ Taking a slice
 
 A slice is taken when STATUS.SCAN_READY is high in the cycle of its first
 word, the first word of the slice being payload word SLICE_OFFSET div W,
-and its packet completes. A SCAN packet that passes while the host is not
-ready is ignored and passes unchanged.
+and its packet completes. A SCAN packet that passes while the host is
+disabled is ignored and passes unchanged. A SCAN packet that completes
+while the host is enabled but was not yet ready in the cycle of its slice's
+first word, during the entry, is an overrun (section 8.6), because its core
+would lag the stream by one shift. The tester must therefore read
+STATUS.SCAN_READY from every node before it starts a stream.
 
 The slice bits are held until the last payload word of the packet has
 arrived. Then, for a taken slice:
 
-* SCAN_PACKETS counts it, and in COMPARE mode a failing packet sets
+* SCAN_PACKETS counts it at edge L + 1, and in COMPARE mode a failing
+  packet sets
   STATUS.SCAN_FAIL, counts in SCAN_FAILS and, if it is the first since
   enable, records its number (the SCAN_PACKETS value before the count) in
-  SCAN_FIRST_FAIL and its failing channels in SCAN_FAIL_CHANNELS.
+  SCAN_FIRST_FAIL and its failing channels in SCAN_FAIL_CHANNELS, all at
+  the same edge.
 * The scan-in bits drive core_scan_in and one core_clk pulse follows with
   core_scan_en high.
 * After a packet with CAPTURE set, core_scan_en falls for SETTLE cycles and
@@ -605,8 +641,10 @@ requirement.
 A slice whose first word arrives earlier is an overrun. If its packet
 completes, the node sets STATUS.OVERRUN and STATUS.SCAN_FAIL, inserts no
 unload bits, shifts nothing and counts nothing, and from then on takes no
-slice until the host is disabled and enabled again. The core clock stays
-stopped. An overrun in a packet that is cut short leaves no trace.
+slice until the host is disabled and enabled again. STATUS.SCAN_READY falls
+at edge L + 1 of the overrunning packet, later SCAN packets pass unchanged
+and the core clock stays stopped. An overrun in a packet that is cut short
+leaves no trace.
 
 A stream sustains one shift per packet whenever its packets keep the
 spacing rule. On a stream without idle words the next slice's first word
@@ -670,15 +708,21 @@ analysis found a repair (section 10). Within an element the engine issues
 one operation per clk cycle, reads and writes back to back, every address
 taking the element's operations in order before the next address. Between
 two elements it inserts at most two idle cycles. When the last pass has
-drained, the run ends with the exit, and mbist_active falls in the cycle in
-which STATUS.BUSY falls. MBIST_CTRL and the program hold for the whole run.
+drained, the run ends with the exit. mbist_active rises at the edge at
+which BIST_START commits and falls in the cycle in which STATUS.BUSY falls,
+so it covers the entry and the exit. MBIST_CTRL and the program hold for
+the whole run. STATUS.BIST_DONE is set at the end of every run, also an
+aborted one.
 
 Every read is compared with its expected word. A read whose data differs
 is a failing read, and its failing bits are the XOR of the two words. In the
 test pass every failing read counts in the memory's fail count, and the
 first failing read of the run is recorded in MBIST_FIRST and
-MBIST_FIRST_BITS0 and 1. BIST_START clears the fail counts, the first-fail
-record, MBIST_RESULT, STATUS.BIST_DONE, mbist_pass and mbist_fail.
+MBIST_FIRST_BITS0 and 1. The reads of a verify pass are compared but do
+not count. BIST_START clears STATUS.BIST_DONE, mbist_pass and mbist_fail at
+once, and the fail counts, the first-fail record and MBIST_RESULT when the
+entry ends and the engine starts, so a READ during the entry returns the
+previous run's values.
 
 A pass over a memory of 2^AW words with a program of P operations takes at
 most P x 2^AW + 2E cycles from its first to its last memory request, with E
@@ -714,6 +758,14 @@ cycle following the commit of the ABORT. The pipeline drains and the exit
 follows. Memories that had finished keep their codes, and the memory under
 test and those after it read NOT_RUN.
 
+Reads issued before the engine stops are still compared, and their failing
+reads count in the fail count and the first-fail record, also for a memory
+that reads NOT_RUN. An ABORT in the cycle in which a memory's last pass is
+decided leaves that memory's code standing. An ABORT in the cycle in which
+a repair is found starts no verify pass and loads no repair, so that memory
+reads NOT_RUN and, with REPAIR_EN, its active stage is restored from its
+staging stage (section 10.1).
+
 Collars outside a run
 ---------------------
 
@@ -739,36 +791,46 @@ stages.
 The active stage changes only while the node holds the core, in these
 cases:
 
-* With REPAIR_EN set, both stages of a memory clear when its test pass
-  starts, so that the pass sees the bare array, and both load from the
-  analysis when the pass ends with a repair found.
+* With REPAIR_EN set, the active stage of a memory clears when its test
+  pass starts, so that the pass sees the bare array, and its staging stage
+  keeps the previous repair. When the analysis finds a repair, the active
+  stage loads it for the verify pass. A REPAIRED result then copies it into
+  the staging stage, and a GOOD result clears both stages. Every other
+  outcome (UNREPAIRABLE, FAIL_AFTER_REPAIR, or an ABORT during the memory's
+  passes) restores the active stage from the staging stage, so the core
+  never gets back a memory with less repair than it had.
 * ``repair_update`` copies every staging stage into its active stage when
-  it comes while core_reset_req is high and the node has seen
-  core_reset_ack high with the core clock stopped. This is the case in the
-  release after rst_n and in every exit before the clock runs free.
+  it comes while core_reset_req is high and the core clock is stopped: in
+  the release after rst_n from the end of reset until the clock opens, and
+  in every exit from the rise of core_reset_req until the clock opens.
 * APPLY runs the entry, copies every staging stage into its active stage
   and runs the exit.
 
-A ``repair_update`` at any other time is ignored and sets
-STATUS.REPAIR_STRAY.
+A ``repair_update`` at any other time, also during APPLY, is ignored and
+sets STATUS.REPAIR_STRAY.
 
 Serial repair chain
 -------------------
 
-The chain holds every staging stage, memory 0 nearest repair_so. Within a
-memory it holds spare rows 0 to SR-1 and then spare columns 0 to SC-1, each
-entry with its address or bit index least significant bit first and its
-enable last. A pulse of repair_shift sampled at a clk edge shifts the chain
-one bit toward repair_so and takes repair_si in at the far end. repair_so
-shows the bit nearest it at all times. The chain is 
-NUM_MEMS x (SR x (AW + 1) + SC x (6 + 1)) bits long, 68 bits in the default
-build. While a BIST run is active, repair_shift is ignored.
+The chain holds every staging stage. Chain bit 0 is the bit that repair_so
+shows, and the fields follow from bit 0 upward: memory 0 before memory 1,
+within a memory spare rows 0 to SR-1 and then spare columns 0 to SC-1, and
+within an entry its address or bit index from the least significant bit,
+then its enable. A column entry holds CW = clog2(DW) index bits, and the
+upper index bits of REPAIR_COLS and mem_col_idx read zero. A pulse of
+repair_shift sampled at a clk edge moves every bit one place toward bit 0
+and takes repair_si into the last bit, so bit 0 leaves first. The chain is
+NUM_MEMS x (SR x (AW + 1) + SC x (CW + 1)) bits long, 68 bits in the
+default build. While a BIST run is active, repair_shift is ignored. A
+column index of DW or more that is shifted in is not checked, and its
+effect in the memory is undefined.
 
-A fuse controller loads a repair after power-up as follows. It holds
-repair_wait high, and after rst_n rises it shifts the chain in with
-repair_shift and repair_si, and pulses repair_update for one cycle. The node
-copies the staging stages into the active stages, opens the core clock and
-releases the core as in section 4.3. To read a repair for programming, the
+A fuse controller loads a repair after every rst_n as follows. It holds
+repair_wait high, and from the third clk edge at which rst_n is high it
+shifts the chain in with repair_shift and repair_si and then pulses
+repair_update for one cycle. The node copies the staging stages into the
+active stages, opens the core clock and releases the core as in section
+4.3. To read a repair for programming, the
 fuse controller shifts the chain out on repair_so and shifts the same bits
 back in.
 
@@ -786,8 +848,7 @@ lexicographic order, then the one whose sorted column indices are lowest.
 Spare rows take the chosen addresses in ascending order from spare row 0
 and spare columns take the chosen indices in ascending order from spare
 column 0. Unused spares have their enable and address or index zero. If no
-covering set exists, the memory is UNREPAIRABLE and both its stages stay
-clear.
+covering set exists, the memory is UNREPAIRABLE.
 
 Input bridge
 ============

@@ -2,9 +2,7 @@
 // mlb_mbist_if.sv : register file to March engine
 // ============================================================================
 
-interface mlb_mbist_if #(
-  parameter int unsigned NUM_MEMS = 2
-);
+interface mlb_mbist_if;
 
   import mlb_sn_pkg::*;
 

@@ -29,6 +29,7 @@ interface mlb_mbist_mem_if #(
   // Compare results, from each mlb_mbist_collar
   // --------------------------------------------------------------------------
   // Registered failing bits, one cycle after cmp_valid, zero otherwise.
+  // Each collar drives its own entry through a port.
   logic [     DATA_WIDTH-1:0] fail_bits [NUM_MEMS];
 
   modport seq(
@@ -51,8 +52,7 @@ interface mlb_mbist_mem_if #(
       input wdata,
       input cmp_sel,
       input cmp_valid,
-      input expected,
-      output fail_bits
+      input expected
   );
 
 endinterface

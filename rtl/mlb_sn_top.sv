@@ -91,7 +91,7 @@ module mlb_sn_top
   mlb_sn_scan_if #(.BUS_WIDTH(BUS_WIDTH)) scan_if ();
   mlb_sn_cfg_if #(.CHANNEL_WIDTH(CHANNEL_WIDTH)) cfg_if ();
   mlb_sn_occ_if occ_if ();
-  mlb_mbist_if #(.NUM_MEMS(MEM_PORTS)) mbist_if ();
+  mlb_mbist_if mbist_if ();
   mlb_mbist_repair_if repair_if ();
 
   // ==========================================================================
@@ -120,10 +120,15 @@ module mlb_sn_top
       .bus        (bus_if.source)
     );
   end else begin : g_direct
-    assign bus_if.valid = sn_in_valid;
-    assign bus_if.sop   = sn_in_sop;
-    assign bus_if.mark  = 1'b0;
-    assign bus_if.data  = sn_in_data;
+    logic unused_input_clock;
+
+    // the bridge's clock and reset have no load without the bridge
+    assign unused_input_clock = sn_in_clk ^ sn_in_rst_n;
+
+    assign bus_if.valid       = sn_in_valid;
+    assign bus_if.sop         = sn_in_sop;
+    assign bus_if.mark        = 1'b0;
+    assign bus_if.data        = sn_in_data;
   end
 
   // ==========================================================================
@@ -236,9 +241,7 @@ module mlb_sn_top
       .NUM_MEMS    (NUM_MEMS),
       .ADDR_WIDTH  (MEM_ADDR_WIDTH),
       .DATA_WIDTH  (MEM_DATA_WIDTH),
-      .READ_LATENCY(MEM_READ_LATENCY),
-      .SPARE_ROWS  (SPARE_ROWS),
-      .SPARE_COLS  (SPARE_COLS)
+      .READ_LATENCY(MEM_READ_LATENCY)
     ) u_seq (
       .clk  (clk),
       .rst_n(rst_sync_n),
@@ -268,7 +271,8 @@ module mlb_sn_top
         .mem_we    (mem_we[m]),
         .mem_addr  (mem_addr[m*MEM_ADDR_WIDTH+:MEM_ADDR_WIDTH]),
         .mem_wdata (mem_wdata[m*MEM_DATA_WIDTH+:MEM_DATA_WIDTH]),
-        .mem_rdata (mem_rdata[m*MEM_DATA_WIDTH+:MEM_DATA_WIDTH])
+        .mem_rdata (mem_rdata[m*MEM_DATA_WIDTH+:MEM_DATA_WIDTH]),
+        .fail_bits (mem_if.fail_bits[m])
       );
     end
 

@@ -1,0 +1,448 @@
+// ============================================================================
+// mlb_mbist_seq.sv : March engine, passes and memory result codes
+// ============================================================================
+
+module mlb_mbist_seq
+  import mlb_sn_pkg::*;
+#(
+  parameter int unsigned NUM_MEMS     = 2,
+  parameter int unsigned ADDR_WIDTH   = 10,
+  parameter int unsigned DATA_WIDTH   = 32,
+  parameter int unsigned READ_LATENCY = 1
+) (
+  input logic                clk,
+  input logic                rst_n,
+        mlb_mbist_if.seq     mbist,
+        mlb_mbist_mem_if.seq mem,
+        mlb_mbist_ra_if.seq  ra
+);
+
+  localparam int unsigned ELEMENT_INDEX_WIDTH = $clog2(NUM_ELEMENTS);
+
+  // cycles from a request to its compare and to its fail record
+  localparam int unsigned COMPARE_DEPTH = READ_LATENCY + 1;
+  localparam int unsigned RECORD_DEPTH = READ_LATENCY + 2;
+
+  localparam logic [ELEMENT_INDEX_WIDTH-1:0] LAST_ELEMENT = ELEMENT_INDEX_WIDTH'(NUM_ELEMENTS - 1);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_PASS,
+    SEQ_ELEMENT,
+    SEQ_RUN,
+    SEQ_DRAIN,
+    SEQ_ANALYSIS,
+    SEQ_STOP
+  } seq_state_e;
+
+  // odd bit positions, for the column term of the backgrounds
+  function automatic logic [DATA_WIDTH-1:0] odd_bits();
+    for (int b = 0; b < DATA_WIDTH; b++) begin
+      odd_bits[b] = 1'(b & 1);
+    end
+  endfunction
+
+  localparam logic [DATA_WIDTH-1:0] ODD_BITS = odd_bits();
+
+  seq_state_e                            state;
+  seq_state_e                            state_next;
+
+  logic       [            NUM_MEMS-1:0] selected;
+  logic       [            NUM_MEMS-1:0] remaining;
+  logic       [            NUM_MEMS-1:0] remaining_after;
+  logic       [            NUM_MEMS-1:0] current_hot;
+  logic       [     MEM_INDEX_WIDTH-1:0] current;
+  logic                                  verify;
+  logic                                  pass_failed;
+
+  logic       [ ELEMENT_INDEX_WIDTH-1:0] element;
+  logic       [      OP_COUNT_WIDTH-1:0] op;
+  logic       [          ADDR_WIDTH-1:0] index;
+  logic       [       ELEMENT_WIDTH-1:0] element_word;
+  logic       [      OP_COUNT_WIDTH-1:0] element_count;
+  logic                                  element_down;
+  logic       [            OP_WIDTH-1:0] element_op;
+
+  logic                                  running;
+  logic                                  op_last;
+  logic                                  element_end;
+  logic                                  in_flight;
+  logic                                  repair_found;
+  logic                                  finish;
+  logic       [        RESULT_WIDTH-1:0] finish_code;
+  logic                                  start_run;
+  logic                                  row_term;
+  logic                                  col_term;
+  logic                                  flip;
+  logic       [          DATA_WIDTH-1:0] column_bits;
+
+  logic       [        RECORD_DEPTH-1:0] read_pipe;
+  logic       [       COMPARE_DEPTH-1:0] flip_pipe;
+  logic       [        RECORD_DEPTH-1:0] advance_pipe;
+  logic       [        RECORD_DEPTH-1:0] down_pipe;
+  logic       [          ADDR_WIDTH-1:0] record_index;
+  logic       [          ADDR_WIDTH-1:0] record_addr;
+  logic       [          DATA_WIDTH-1:0] record_bits;
+  logic                                  record_valid;
+  logic                                  record_counted;
+
+  logic       [        RESULT_WIDTH-1:0] results         [NUM_MEMS];
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0] fail_counts     [NUM_MEMS];
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0] count_current;
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0] count_next;
+  logic                                  count_full;
+  logic                                  first_valid;
+  logic       [     MEM_INDEX_WIDTH-1:0] first_mem;
+  logic       [          ADDR_WIDTH-1:0] first_addr;
+  logic       [          DATA_WIDTH-1:0] first_bits;
+  logic                                  done;
+
+  // ==========================================================================
+  // Memory under test
+  // ==========================================================================
+  assign selected = mbist.select[NUM_MEMS-1:0];
+
+  // the register file keeps SELECT bits of absent memories at zero
+  if (NUM_MEMS < MAX_MEMS) begin : g_absent_select
+    logic unused_select;
+    assign unused_select = ^mbist.select[MAX_MEMS-1:NUM_MEMS];
+  end
+
+  // The lowest remaining memory is under test. Finishing it clears its bit.
+  assign remaining_after = remaining & (remaining - 1'b1);
+  assign current_hot     = remaining ^ remaining_after;
+
+  always_comb begin
+    current = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (current_hot[m]) begin
+        current = MEM_INDEX_WIDTH'(m);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Program decode
+  // ==========================================================================
+  assign element_word = mbist.march[element*ELEMENT_WIDTH+:ELEMENT_WIDTH];
+  assign element_count = element_word[ELEMENT_COUNT_LSB+:OP_COUNT_WIDTH];
+  assign element_down = element_word[ELEMENT_DOWN];
+  assign element_op = element_word[op*OP_WIDTH+:OP_WIDTH];
+
+  assign running = (state == SEQ_RUN);
+  assign op_last = (OP_COUNT_WIDTH'(op + 1'b1) == element_count);
+  assign element_end = running && op_last && (&index);
+
+  // ==========================================================================
+  // Background
+  // ==========================================================================
+  // Every bit of a word is flip, and the odd bits also invert with the column
+  // term, so the word needs no per-bit arithmetic.
+  assign row_term = (mbist.background == BG_CHECKERBOARD) || (mbist.background == BG_ROW_STRIPE);
+  assign col_term = (mbist.background == BG_CHECKERBOARD) || (mbist.background == BG_COL_STRIPE);
+  assign flip = element_op[OP_INVERSE] ^ (row_term && (index[0] ^ element_down));
+  assign column_bits = ODD_BITS & {DATA_WIDTH{col_term}};
+
+  // ==========================================================================
+  // Pass decisions
+  // ==========================================================================
+  assign in_flight = (|read_pipe) || (|advance_pipe);
+  assign repair_found = pass_failed && mbist.repair_en && ra.repairable;
+  assign start_run = (state == SEQ_IDLE) && mbist.start;
+
+  // a memory is finished unless a verify pass follows
+  assign finish = (state == SEQ_DRAIN && !in_flight && verify)
+                  || (state == SEQ_ANALYSIS && ra.done && !repair_found);
+
+  always_comb begin
+    if (verify) begin
+      finish_code = pass_failed ? RESULT_FAIL_AFTER_REPAIR : RESULT_REPAIRED;
+    end else if (!pass_failed) begin
+      finish_code = RESULT_GOOD;
+    end else if (!mbist.repair_en) begin
+      finish_code = RESULT_FAIL;
+    end else begin
+      finish_code = RESULT_UNREPAIRABLE;
+    end
+  end
+
+  // ==========================================================================
+  // Run state machine
+  // ==========================================================================
+  always_comb begin
+    state_next = state;
+
+    unique case (state)
+      SEQ_IDLE: begin
+        if (mbist.start) begin
+          if (mbist.abort || selected == '0) begin
+            state_next = SEQ_STOP;
+          end else begin
+            state_next = SEQ_PASS;
+          end
+        end
+      end
+
+      SEQ_PASS: begin
+        state_next = mbist.abort ? SEQ_STOP : SEQ_ELEMENT;
+      end
+
+      // one idle cycle between elements, where the next count is checked
+      SEQ_ELEMENT: begin
+        if (mbist.abort) begin
+          state_next = SEQ_STOP;
+        end else if (element_count == '0) begin
+          state_next = SEQ_DRAIN;
+        end else begin
+          state_next = SEQ_RUN;
+        end
+      end
+
+      SEQ_RUN: begin
+        if (mbist.abort) begin
+          state_next = SEQ_STOP;
+        end else if (element_end) begin
+          state_next = (element == LAST_ELEMENT) ? SEQ_DRAIN : SEQ_ELEMENT;
+        end
+      end
+
+      SEQ_DRAIN: begin
+        if (finish) begin
+          state_next = (mbist.abort || remaining_after == '0) ? SEQ_IDLE : SEQ_PASS;
+        end else if (mbist.abort) begin
+          state_next = SEQ_STOP;
+        end else if (!in_flight) begin
+          state_next = SEQ_ANALYSIS;
+        end
+      end
+
+      SEQ_ANALYSIS: begin
+        if (finish) begin
+          state_next = (mbist.abort || remaining_after == '0) ? SEQ_IDLE : SEQ_PASS;
+        end else if (mbist.abort) begin
+          state_next = SEQ_STOP;
+        end else if (ra.done) begin
+          state_next = SEQ_PASS;
+        end
+      end
+
+      SEQ_STOP: begin
+        if (!in_flight) begin
+          state_next = SEQ_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = SEQ_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SEQ_IDLE;
+      done  <= 1'b0;
+    end else begin
+      state <= state_next;
+      done  <= (state != SEQ_IDLE) && (state_next == SEQ_IDLE);
+    end
+  end
+
+  // ==========================================================================
+  // Pass control
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remaining   <= '0;
+      verify      <= 1'b0;
+      pass_failed <= 1'b0;
+    end else begin
+      if (start_run) begin
+        remaining <= selected;
+      end else if (finish) begin
+        remaining <= remaining_after;
+      end
+
+      if (state == SEQ_IDLE || finish) begin
+        verify <= 1'b0;
+      end else if (ra.load) begin
+        verify <= 1'b1;
+      end
+
+      if (state == SEQ_PASS) begin
+        pass_failed <= 1'b0;
+      end else if (record_valid) begin
+        pass_failed <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Element, operation and address counters
+  // ==========================================================================
+  // The address counter always counts up. A down element reads it inverted,
+  // so the last address of every element wraps it back to zero.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      element      <= '0;
+      op           <= '0;
+      index        <= '0;
+      record_index <= '0;
+    end else if (state == SEQ_PASS) begin
+      element      <= '0;
+      op           <= '0;
+      index        <= '0;
+      record_index <= '0;
+    end else begin
+      if (running) begin
+        op <= op_last ? '0 : op + 1'b1;
+        if (op_last) begin
+          index <= index + 1'b1;
+        end
+        if (element_end) begin
+          element <= element + 1'b1;
+        end
+      end
+
+      // replays the address steps at the fail record's delay
+      if (advance_pipe[RECORD_DEPTH-1]) begin
+        record_index <= record_index + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Compare and record pipelines
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pipe    <= '0;
+      advance_pipe <= '0;
+    end else begin
+      read_pipe    <= RECORD_DEPTH'({read_pipe, running && !element_op[OP_WRITE]});
+      advance_pipe <= RECORD_DEPTH'({advance_pipe, running && op_last});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flip_pipe <= COMPARE_DEPTH'({flip_pipe, flip});
+    down_pipe <= RECORD_DEPTH'({down_pipe, element_down});
+  end
+
+  // ==========================================================================
+  // Memory requests
+  // ==========================================================================
+  assign mem.sel       = current;
+  assign mem.en        = running;
+  assign mem.we        = element_op[OP_WRITE];
+  assign mem.addr      = index ^ {ADDR_WIDTH{element_down}};
+  assign mem.wdata     = {DATA_WIDTH{flip}} ^ column_bits;
+  assign mem.cmp_sel   = current;
+  assign mem.cmp_valid = read_pipe[COMPARE_DEPTH-1];
+  assign mem.expected  = {DATA_WIDTH{flip_pipe[COMPARE_DEPTH-1]}} ^ column_bits;
+
+  // ==========================================================================
+  // Fail records
+  // ==========================================================================
+  // Only the collar under compare has non-zero bits, so an OR selects it.
+  always_comb begin
+    record_bits = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      record_bits = record_bits | mem.fail_bits[m];
+    end
+  end
+
+  assign record_valid   = |record_bits;
+  assign record_counted = record_valid && !verify;
+  assign record_addr    = record_index ^ {ADDR_WIDTH{down_pipe[RECORD_DEPTH-1]}};
+
+  assign ra.mem         = current;
+  assign ra.pass_start  = (state == SEQ_PASS) && !verify;
+  assign ra.clear       = (state == SEQ_PASS) && !verify && mbist.repair_en;
+  assign ra.pass_end    = (state == SEQ_DRAIN) && !in_flight && !verify;
+  assign ra.load        = (state == SEQ_ANALYSIS) && ra.done && repair_found && !mbist.abort;
+  assign ra.fail_valid  = record_counted;
+  assign ra.fail_addr   = record_addr;
+  assign ra.fail_bits   = record_bits;
+
+  // ==========================================================================
+  // Fail counts and first fail
+  // ==========================================================================
+  always_comb begin
+    count_current = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (current_hot[m]) begin
+        count_current = count_current | fail_counts[m];
+      end
+    end
+  end
+
+  assign count_next = count_current + 1'b1;
+  assign count_full = &count_current;
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (!rst_n) begin
+        fail_counts[m] <= '0;
+      end else if (start_run) begin
+        fail_counts[m] <= '0;
+      end else if (record_counted && current_hot[m] && !count_full) begin
+        fail_counts[m] <= count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+      first_mem   <= '0;
+      first_addr  <= '0;
+      first_bits  <= '0;
+    end else if (start_run) begin
+      first_valid <= 1'b0;
+      first_mem   <= '0;
+      first_addr  <= '0;
+      first_bits  <= '0;
+    end else if (record_counted && !first_valid) begin
+      first_valid <= 1'b1;
+      first_mem   <= current;
+      first_addr  <= record_addr;
+      first_bits  <= record_bits;
+    end
+  end
+
+  // ==========================================================================
+  // Result codes
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (!rst_n) begin
+        results[m] <= RESULT_NOT_RUN;
+      end else if (start_run) begin
+        results[m] <= RESULT_NOT_RUN;
+      end else if (finish && current_hot[m]) begin
+        results[m] <= finish_code;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register file side
+  // ==========================================================================
+  for (genvar m = 0; m < MAX_MEMS; m++) begin : g_result
+    if (m < NUM_MEMS) begin : g_present
+      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]                     = results[m];
+      assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = fail_counts[m];
+    end else begin : g_absent
+      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]                     = RESULT_NOT_RUN;
+      assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = '0;
+    end
+  end
+
+  assign mbist.done        = done;
+  assign mbist.first_valid = first_valid;
+  assign mbist.first_mem   = first_mem;
+  assign mbist.first_addr  = MAX_ADDR_WIDTH'(first_addr);
+  assign mbist.first_bits  = MAX_DATA_WIDTH'(first_bits);
+
+endmodule

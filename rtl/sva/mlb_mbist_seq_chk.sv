@@ -1,0 +1,259 @@
+// ============================================================================
+// mlb_mbist_seq_chk.sv : March engine request, record and result assertions
+// ============================================================================
+
+module mlb_mbist_seq_chk
+  import mlb_sn_pkg::*;
+#(
+  parameter int unsigned NUM_MEMS     = 2,
+  parameter int unsigned ADDR_WIDTH   = 10,
+  parameter int unsigned READ_LATENCY = 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // register file
+  input logic                                     start,
+  input logic                                     abort,
+  input logic [                     MAX_MEMS-1:0] select,
+  input logic                                     repair_en,
+  input logic                                     done,
+  input logic [        MAX_MEMS*RESULT_WIDTH-1:0] result,
+  input logic                                     first_valid,
+  input logic [              MEM_INDEX_WIDTH-1:0] first_mem,
+  input logic [               MAX_ADDR_WIDTH-1:0] first_addr,
+  input logic [               MAX_DATA_WIDTH-1:0] first_bits,
+  input logic [MAX_MEMS*MEM_FAIL_COUNT_WIDTH-1:0] fail_count,
+
+  // memory requests and compares
+  input logic [MEM_INDEX_WIDTH-1:0] mem_sel,
+  input logic                       mem_en,
+  input logic                       mem_we,
+  input logic [     ADDR_WIDTH-1:0] mem_addr,
+  input logic [MEM_INDEX_WIDTH-1:0] cmp_sel,
+  input logic                       cmp_valid,
+
+  // analysis
+  input logic                       ra_pass_start,
+  input logic                       ra_pass_end,
+  input logic [MEM_INDEX_WIDTH-1:0] ra_mem,
+  input logic                       ra_fail_valid,
+  input logic [     ADDR_WIDTH-1:0] ra_fail_addr,
+  input logic                       ra_done,
+  input logic                       ra_repairable,
+  input logic                       ra_clear,
+  input logic                       ra_load,
+
+  // engine state
+  input logic                      idle,
+  input logic                      pass_begin,
+  input logic                      in_flight,
+  input logic                      verify,
+  input logic                      record_valid,
+  input logic [OP_COUNT_WIDTH-1:0] element_count
+);
+
+  localparam int unsigned COMPARE_DEPTH = READ_LATENCY + 1;
+  localparam int unsigned RECORD_DEPTH = READ_LATENCY + 2;
+  localparam int unsigned GAP_WIDTH = 2;
+
+  // ==========================================================================
+  // Helper state
+  // ==========================================================================
+  logic                 aborting;
+  logic                 aborting_q;
+  logic [GAP_WIDTH-1:0] gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aborting   <= 1'b0;
+      aborting_q <= 1'b0;
+      gap        <= '0;
+    end else begin
+      if (idle) begin
+        aborting <= 1'b0;
+      end else if (abort) begin
+        aborting <= 1'b1;
+      end
+      aborting_q <= aborting;
+
+      if (pass_begin || mem_en) begin
+        gap <= '0;
+      end else if (gap != '1) begin
+        gap <= gap + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  request_to_selected_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_en |-> 32'(mem_sel) < NUM_MEMS && select[mem_sel]);
+
+  request_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_en |-> !idle);
+
+  one_memory_per_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_en && $past(
+      mem_en
+  ) |-> mem_sel == $past(
+      mem_sel
+  ));
+
+  element_gap_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_en |-> gap <= GAP_WIDTH'(2));
+
+  element_count_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_en |-> element_count <= OP_COUNT_WIDTH'(MAX_OPS));
+
+  no_request_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) aborting && aborting_q |-> !mem_en);
+
+  // ==========================================================================
+  // Compare and fail record pipeline
+  // ==========================================================================
+  compare_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> $past(
+      mem_en && !mem_we, COMPARE_DEPTH
+  ) && cmp_sel == $past(
+      mem_sel, COMPARE_DEPTH
+  ));
+
+  read_reaches_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_en && !mem_we |-> ##COMPARE_DEPTH cmp_valid);
+
+  record_follows_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> $past(cmp_valid));
+
+  record_address :
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> ra_fail_addr == $past(
+      mem_addr, RECORD_DEPTH
+  ));
+
+  record_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> !idle);
+
+  record_only_in_test_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ra_fail_valid |-> !verify && record_valid);
+
+  // ==========================================================================
+  // Analysis handshake
+  // ==========================================================================
+  pass_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ra_pass_start |-> !in_flight);
+
+  pass_end_after_last_record :
+  assert property (@(posedge clk) disable iff (!rst_n) ra_pass_end |-> !in_flight && !mem_en);
+
+  clear_with_pass_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ra_clear |-> ra_pass_start && repair_en);
+
+  load_after_repair_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ra_load |-> ra_done && ra_repairable && repair_en && !verify);
+
+  memory_fixed_within_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      !idle
+  ) && !idle && !pass_begin |-> $stable(
+      ra_mem
+  ) && mem_sel == ra_mem && cmp_sel == ra_mem);
+
+  // ==========================================================================
+  // Run end and results
+  // ==========================================================================
+  done_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> idle && !in_flight && !mem_en);
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  results_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) idle && !start |=> $stable(
+      result
+  ) && $stable(
+      fail_count
+  ) && $stable(
+      first_valid
+  ) && $stable(
+      first_mem
+  ) && $stable(
+      first_addr
+  ) && $stable(
+      first_bits
+  ));
+
+  first_fail_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_valid && !(idle && start) |=> first_valid && $stable(
+      first_addr
+  ) && $stable(
+      first_bits
+  ));
+
+  for (genvar m = 0; m < MAX_MEMS; m++) begin : g_memory
+    if (m >= NUM_MEMS) begin : g_absent
+      absent_not_run :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        result[m*RESULT_WIDTH+:RESULT_WIDTH] == RESULT_NOT_RUN
+        && fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] == '0);
+    end else begin : g_present
+      fail_count_saturates :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(idle && start) |=> fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
+                             >= $past(
+          fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
+      ));
+
+      result_code_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        result[m*RESULT_WIDTH+:RESULT_WIDTH] <= RESULT_FAIL_AFTER_REPAIR);
+    end
+  end
+
+endmodule
+
+bind mlb_mbist_seq mlb_mbist_seq_chk #(
+  .NUM_MEMS    (NUM_MEMS),
+  .ADDR_WIDTH  (ADDR_WIDTH),
+  .READ_LATENCY(READ_LATENCY)
+) u_mlb_mbist_seq_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .start        (mbist.start),
+  .abort        (mbist.abort),
+  .select       (mbist.select),
+  .repair_en    (mbist.repair_en),
+  .done         (mbist.done),
+  .result       (mbist.result),
+  .first_valid  (mbist.first_valid),
+  .first_mem    (mbist.first_mem),
+  .first_addr   (mbist.first_addr),
+  .first_bits   (mbist.first_bits),
+  .fail_count   (mbist.fail_count),
+  .mem_sel      (mem.sel),
+  .mem_en       (mem.en),
+  .mem_we       (mem.we),
+  .mem_addr     (mem.addr),
+  .cmp_sel      (mem.cmp_sel),
+  .cmp_valid    (mem.cmp_valid),
+  .ra_pass_start(ra.pass_start),
+  .ra_pass_end  (ra.pass_end),
+  .ra_mem       (ra.mem),
+  .ra_fail_valid(ra.fail_valid),
+  .ra_fail_addr (ra.fail_addr),
+  .ra_done      (ra.done),
+  .ra_repairable(ra.repairable),
+  .ra_clear     (ra.clear),
+  .ra_load      (ra.load),
+  .idle         (state == SEQ_IDLE),
+  .pass_begin   (state == SEQ_PASS),
+  .in_flight    (in_flight),
+  .verify       (verify),
+  .record_valid (record_valid),
+  .element_count(element_count)
+);
