@@ -1,0 +1,374 @@
+// ============================================================================
+// mlb_sn_scan.sv : scan host slices, unload, compare and counters
+// ============================================================================
+
+module mlb_sn_scan
+  import mlb_sn_pkg::*;
+#(
+  parameter int unsigned BUS_WIDTH    = 16,
+  parameter int unsigned NUM_CHANNELS = 8
+) (
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+         mlb_sn_cfg_if.scan                     cfg,
+         mlb_sn_scan_if.scan                    link,
+         mlb_sn_occ_if.scan                     occ,
+  output logic               [NUM_CHANNELS-1:0] core_scan_in,
+  input  logic               [NUM_CHANNELS-1:0] core_scan_out
+);
+
+  localparam int unsigned WORD_BIT_WIDTH = $clog2(BUS_WIDTH);
+  localparam int unsigned POSITION_WIDTH = SLICE_OFFSET_WIDTH - WORD_BIT_WIDTH;
+  localparam int unsigned SLICE_BITS = 3 * NUM_CHANNELS;
+  localparam int unsigned SLICE_WORDS = (SLICE_BITS + BUS_WIDTH - 1) / BUS_WIDTH + 1;
+  localparam int unsigned TAIL_CHUNKS = (NUM_CHANNELS + BUS_WIDTH - 1) / BUS_WIDTH;
+  localparam int unsigned CHUNK_INDEX_WIDTH = $clog2(TAIL_CHUNKS);
+  localparam int unsigned TAIL_SLOT_BITS = (1 << CHUNK_INDEX_WIDTH) * BUS_WIDTH;
+
+  // last unload bit, in slice words and bits before the offset
+  localparam int unsigned END_WORD = (NUM_CHANNELS - 1) / BUS_WIDTH;
+  localparam int unsigned END_BIT = (NUM_CHANNELS - 1) % BUS_WIDTH;
+
+  // slice layout in COMPARE mode
+  localparam int unsigned EXPECT_BASE = NUM_CHANNELS;
+  localparam int unsigned CARE_BASE = 2 * NUM_CHANNELS;
+
+  // logarithmic rotation toward bit 0, one mux stage per amount bit
+  function automatic logic [BUS_WIDTH-1:0] rotate_down(input logic [BUS_WIDTH-1:0] value,
+                                                       input logic [WORD_BIT_WIDTH-1:0] amount);
+    logic [BUS_WIDTH-1:0] result;
+    result = value;
+    for (int unsigned stage = 0; stage < WORD_BIT_WIDTH; stage++) begin
+      if (amount[stage]) begin
+        result = BUS_WIDTH'({result, result} >> (1 << stage));
+      end
+    end
+    return result;
+  endfunction
+
+  logic [       WORD_BIT_WIDTH-1:0] bit_offset;
+  logic [       POSITION_WIDTH-1:0] word_offset;
+  logic [            BUS_WIDTH-1:0] wrap;
+
+  logic [       POSITION_WIDTH-1:0] position;
+  logic [          SLICE_WORDS-1:0] slice_word;
+
+  logic                             active_seen;
+  logic                             busy_seen;
+  logic                             overrun_seen;
+  logic                             taking;
+  logic                             overrun_pending;
+  logic                             capture;
+  logic                             tails_valid;
+  logic                             ready;
+  logic                             blocked;
+  logic                             first_word;
+  logic                             take_first;
+  logic                             overrun_first;
+  logic                             taking_now;
+  logic                             overrun_now;
+  logic                             word_take;
+  logic                             done;
+  logic                             counted;
+  logic                             overrun_flagged;
+  logic                             failing;
+
+  logic [            BUS_WIDTH-1:0] rotate_in;
+  logic [       WORD_BIT_WIDTH-1:0] rotate_amount;
+  logic [            BUS_WIDTH-1:0] word_rotated;
+  logic [         NUM_CHANNELS-1:0] scan_in_slice;
+  logic [         NUM_CHANNELS-1:0] scan_in_next;
+  logic [         NUM_CHANNELS-1:0] fail_slice;
+  logic [         NUM_CHANNELS-1:0] expect_next;
+  logic [         NUM_CHANNELS-1:0] fail_next;
+
+  logic                             tails_load;
+  logic [         NUM_CHANNELS-1:0] tails;
+  logic [            BUS_WIDTH-1:0] unload_bits;
+  logic [         WORD_BIT_WIDTH:0] slice_end;
+  logic                             end_wraps;
+  logic                             end_word;
+  logic [       WORD_BIT_WIDTH-1:0] end_bit;
+  logic                             unload_on;
+  logic [            BUS_WIDTH-1:0] unload_mask;
+
+  logic                             shift_clk;
+  logic                             record_clk;
+  logic                             record_load;
+  logic [    SCAN_PACKET_WIDTH-1:0] packets;
+  logic [SCAN_FAIL_COUNT_WIDTH-1:0] fail_count;
+  logic [    SCAN_PACKET_WIDTH-1:0] first_fail;
+  logic [         NUM_CHANNELS-1:0] fail_channels;
+
+  // ==========================================================================
+  // Slice position
+  // ==========================================================================
+  assign bit_offset  = cfg.slice_offset[WORD_BIT_WIDTH-1:0];
+  assign word_offset = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
+
+  // slice bit j of a word group comes from the next word where wrap[j] is set
+  assign wrap        = ~({BUS_WIDTH{1'b1}} >> bit_offset);
+
+  // word position of the link's word counted from the slice's first word
+  assign position    = POSITION_WIDTH'(link.word_index) - word_offset;
+
+  for (genvar m = 0; m < SLICE_WORDS; m++) begin : g_slice_word
+    assign slice_word[m] = (position == POSITION_WIDTH'(m));
+  end
+
+  // ==========================================================================
+  // Slice acceptance
+  // ==========================================================================
+  // ready follows STATUS.SCAN_READY, which rises two edges after
+  // scan_active, once the scan-out register holds the tails. A first slice
+  // word while the host is enabled but not ready, in the entry or inside the
+  // spacing window, is an overrun.
+  assign ready = cfg.scan_enabled && active_seen && tails_valid && !overrun_seen;
+  assign blocked = occ.busy || busy_seen;
+  assign first_word = slice_word[0];
+  assign take_first = ready && !blocked;
+  assign overrun_first = cfg.scan_enabled && !overrun_seen && !take_first;
+  assign taking_now = first_word ? take_first : taking;
+  assign word_take = link.word_valid && taking_now;
+  assign done = word_take && link.last && cfg.scan_active;
+  assign overrun_now = link.word_valid && link.last
+      && (first_word ? overrun_first : overrun_pending);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_seen     <= 1'b0;
+      tails_valid     <= 1'b0;
+      busy_seen       <= 1'b0;
+      taking          <= 1'b0;
+      overrun_pending <= 1'b0;
+      capture         <= 1'b0;
+    end else begin
+      active_seen <= cfg.scan_active;
+      tails_valid <= active_seen && cfg.scan_active;
+      busy_seen   <= occ.busy;
+      if (link.start) begin
+        capture <= link.capture;
+      end
+      if (link.start || !cfg.scan_active || (link.word_valid && link.last)) begin
+        taking          <= 1'b0;
+        overrun_pending <= 1'b0;
+      end else if (link.word_valid && first_word) begin
+        taking          <= take_first;
+        overrun_pending <= overrun_first;
+      end
+    end
+  end
+
+  assign occ.shift   = done;
+  assign occ.capture = capture;
+  assign cfg.busy    = done || occ.busy;
+
+  // ==========================================================================
+  // Slice extraction
+  // ==========================================================================
+  // An expected bit is folded with its tail on arrival and the care bit
+  // masks the result, so a COMPARE slice needs two channel-wide registers.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    localparam int unsigned SCAN_IN_BIT = c;
+    localparam int unsigned EXPECT_BIT = EXPECT_BASE + c;
+    localparam int unsigned CARE_BIT = CARE_BASE + c;
+
+    logic scan_in_hit;
+    logic expect_hit;
+    logic care_hit;
+
+    assign scan_in_hit = word_take && (wrap[SCAN_IN_BIT%BUS_WIDTH] ?
+        slice_word[SCAN_IN_BIT/BUS_WIDTH+1] : slice_word[SCAN_IN_BIT/BUS_WIDTH]);
+    assign expect_hit = word_take && (wrap[EXPECT_BIT%BUS_WIDTH] ?
+        slice_word[EXPECT_BIT/BUS_WIDTH+1] : slice_word[EXPECT_BIT/BUS_WIDTH]);
+    assign care_hit = word_take && (wrap[CARE_BIT%BUS_WIDTH] ?
+        slice_word[CARE_BIT/BUS_WIDTH+1] : slice_word[CARE_BIT/BUS_WIDTH]);
+
+    assign scan_in_next[c] = scan_in_hit ? word_rotated[SCAN_IN_BIT%BUS_WIDTH] : scan_in_slice[c];
+    assign expect_next[c] = expect_hit ?
+        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ tails[c]) : fail_slice[c];
+    assign fail_next[c] = care_hit ?
+        (expect_next[c] && word_rotated[CARE_BIT%BUS_WIDTH]) : expect_next[c];
+  end
+
+  always_ff @(posedge clk) begin
+    scan_in_slice <= scan_in_next;
+    fail_slice    <= fail_next;
+  end
+
+  // Registers that load on a rare enable sit behind their own clock gate,
+  // which costs less than a hold mux per bit. Reset opens every gate.
+  mlb_clock_gate u_shift_gate (
+    .clk_i   (clk),
+    .enable_i(!rst_n || done),
+    .clk_o   (shift_clk)
+  );
+
+  always_ff @(posedge shift_clk) begin
+    core_scan_in <= {NUM_CHANNELS{rst_n}} & scan_in_next;
+  end
+
+  // ==========================================================================
+  // Scan-out register and unload bits
+  // ==========================================================================
+  // The tails load once at entry, in the first cycle of scan_active, and
+  // after every pulse sequence. No slice word is taken in a load cycle.
+  assign tails_load = occ.reload || (cfg.scan_active && !active_seen);
+
+  if (TAIL_CHUNKS == 1) begin : g_shared_rotator
+    // The loading tails pass through the slice rotator, which is idle in a
+    // load cycle. UNLOAD holds them at their payload bit positions, which
+    // are the unload bits of every slice word, and COMPARE in channel order.
+    logic                 held_clk;
+    logic [BUS_WIDTH-1:0] held;
+
+    assign rotate_in = tails_load ? BUS_WIDTH'(core_scan_out) : link.word;
+    assign rotate_amount = !tails_load ? bit_offset
+        : (cfg.mode == MODE_UNLOAD) ? '0 - bit_offset : '0;
+
+    mlb_clock_gate u_tails_gate (
+      .clk_i   (clk),
+      .enable_i(tails_load),
+      .clk_o   (held_clk)
+    );
+
+    always_ff @(posedge held_clk) begin
+      held <= word_rotated;
+    end
+
+    assign tails       = held[NUM_CHANNELS-1:0];
+    assign unload_bits = held;
+  end else begin : g_chunk_rotator
+    // Bits for the next payload word are registered one cycle ahead. The
+    // chunk index wraps, since a chunk out of range is never under the mask.
+    logic                         tails_clk;
+    logic [     NUM_CHANNELS-1:0] tails_held;
+    logic [   TAIL_SLOT_BITS-1:0] tails_slots;
+    logic [CHUNK_INDEX_WIDTH-1:0] chunk;
+    logic [CHUNK_INDEX_WIDTH-1:0] chunk_current;
+    logic [CHUNK_INDEX_WIDTH-1:0] chunk_previous;
+    logic [        BUS_WIDTH-1:0] tails_joined;
+    logic [        BUS_WIDTH-1:0] bits_next;
+
+    assign rotate_in     = link.word;
+    assign rotate_amount = bit_offset;
+    assign tails_slots   = TAIL_SLOT_BITS'(tails_held);
+
+    // chunk of the next payload word
+    always_comb begin
+      chunk_current = chunk;
+      if (link.start) begin
+        chunk_current = CHUNK_INDEX_WIDTH'('0 - word_offset);
+      end else if (link.word_valid) begin
+        chunk_current = position[CHUNK_INDEX_WIDTH-1:0] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chunk <= '0;
+      end else begin
+        chunk <= chunk_current;
+      end
+    end
+
+    assign chunk_previous = chunk_current - 1'b1;
+    assign tails_joined   = (wrap & tails_slots[chunk_previous*BUS_WIDTH+:BUS_WIDTH])
+        | (~wrap & tails_slots[chunk_current*BUS_WIDTH+:BUS_WIDTH]);
+    assign bits_next = rotate_down(tails_joined, '0 - bit_offset);
+
+    mlb_clock_gate u_tails_gate (
+      .clk_i   (clk),
+      .enable_i(tails_load),
+      .clk_o   (tails_clk)
+    );
+
+    always_ff @(posedge tails_clk) begin
+      tails_held <= core_scan_out;
+    end
+
+    always_ff @(posedge clk) begin
+      unload_bits <= bits_next;
+    end
+
+    assign tails = tails_held;
+  end
+
+  assign word_rotated = rotate_down(rotate_in, rotate_amount);
+
+  // mask of the word at the link input
+  assign slice_end = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(END_BIT);
+  assign end_wraps = slice_end[WORD_BIT_WIDTH];
+  assign end_bit = slice_end[WORD_BIT_WIDTH-1:0];
+  assign unload_on = word_take && (cfg.mode == MODE_UNLOAD)
+      && ((slice_word[END_WORD:0] != '0) || (end_wraps && slice_word[END_WORD+1]));
+  assign end_word = end_wraps ? slice_word[END_WORD+1] : slice_word[END_WORD];
+
+  assign unload_mask = {BUS_WIDTH{unload_on}}
+      & (first_word ? ({BUS_WIDTH{1'b1}} << bit_offset) : '1)
+      & (end_word ? ({BUS_WIDTH{1'b1}} >> ~end_bit) : '1);
+
+  assign link.unload_bits = unload_bits;
+  assign link.unload_mask = unload_mask;
+
+  // ==========================================================================
+  // Counters and first-fail record
+  // ==========================================================================
+  // The slice's results count one edge after its last word, at edge L + 1.
+  // The fail register holds its value until the next slice, which the
+  // spacing rule keeps at least three cycles away.
+  assign failing = (cfg.mode == MODE_COMPARE) && (fail_slice != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted         <= 1'b0;
+      overrun_flagged <= 1'b0;
+    end else begin
+      counted         <= done;
+      overrun_flagged <= overrun_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packets      <= '0;
+      fail_count   <= '0;
+      overrun_seen <= 1'b0;
+    end else if (cfg.clear) begin
+      packets      <= '0;
+      fail_count   <= '0;
+      overrun_seen <= 1'b0;
+    end else begin
+      if (counted && packets != '1) begin
+        packets <= packets + 1'b1;
+      end
+      if (counted && failing && fail_count != '1) begin
+        fail_count <= fail_count + 1'b1;
+      end
+      if (overrun_flagged) begin
+        overrun_seen <= 1'b1;
+      end
+    end
+  end
+
+  assign record_load = counted && failing && (fail_count == '0);
+
+  mlb_clock_gate u_record_gate (
+    .clk_i   (clk),
+    .enable_i(!rst_n || cfg.clear || record_load),
+    .clk_o   (record_clk)
+  );
+
+  always_ff @(posedge record_clk) begin
+    first_fail    <= {SCAN_PACKET_WIDTH{rst_n && !cfg.clear}} & packets;
+    fail_channels <= {NUM_CHANNELS{rst_n && !cfg.clear}} & fail_slice;
+  end
+
+  assign cfg.fail_event    = (counted && failing) || overrun_flagged;
+  assign cfg.overrun_event = overrun_flagged;
+  assign cfg.packets       = packets;
+  assign cfg.fail_count    = fail_count;
+  assign cfg.first_fail    = first_fail;
+  assign cfg.fail_channels = fail_channels;
+
+endmodule
