@@ -6,7 +6,8 @@ interface mlb_sn_occ_if;
 
   // shift is high in the cycle of the last payload word of a taken slice,
   // with capture from the header. reload is high in the cycle at whose end
-  // the scan-out register loads the settled chain tails.
+  // the scan-out register loads the settled chain tails. busy is high from
+  // the cycle after shift until the reload cycle.
   logic shift;
   logic capture;
   logic reload;

@@ -11,7 +11,8 @@ interface mlb_sn_scan_if #(
   // --------------------------------------------------------------------------
   // Payload words, from mlb_sn_link
   // --------------------------------------------------------------------------
-  // start is high with the last header word of a SCAN packet. word_valid is
+  // start is high with the last header word of a SCAN packet, and capture
+  // is valid with it. word_valid is
   // high with every payload word at the link input, and last with the word
   // that completes the packet. A packet that is cut short never shows last.
   logic                          start;
