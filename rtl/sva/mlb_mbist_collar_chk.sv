@@ -39,6 +39,25 @@ module mlb_mbist_collar_chk
   input logic [DATA_WIDTH-1:0] read_data
 );
 
+  // ==========================================================================
+  // Arming
+  // ==========================================================================
+  // The checker arms after two reset edges in a row, from declared zeros.
+  // In simulation the synchronized reset and every flop start from random
+  // values, and a spurious first edge can reach some flops only.
+  logic reset_held = 1'b0;
+  logic armed = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && armed;
+
   localparam logic [MEM_INDEX_WIDTH-1:0] SELF = MEM_INDEX_WIDTH'(INDEX);
 
   logic engine_hit;
@@ -74,42 +93,42 @@ module mlb_mbist_collar_chk
   // Request select
   // ==========================================================================
   functional_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     !hold |-> mem_en == func_en && mem_we == func_we && mem_addr == func_addr
               && mem_wdata == func_wdata);
 
   engine_drives_held_memory :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     hold |-> mem_en == engine_hit && mem_we == engine_we && mem_addr == engine_addr
              && mem_wdata == engine_wdata);
 
   no_engine_request_released :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_hit |-> hold);
+  assert property (@(posedge clk) disable iff (!checking) engine_hit |-> hold);
 
   read_data_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) func_rdata == mem_rdata);
+  assert property (@(posedge clk) disable iff (!checking) func_rdata == mem_rdata);
 
   // ==========================================================================
   // Read data and compare timing
   // ==========================================================================
   read_data_sampled :
-  assert property (@(posedge clk) disable iff (!rst_n) read_data == $past(mem_rdata));
+  assert property (@(posedge clk) disable iff (!checking) read_data == $past(mem_rdata));
 
   read_compared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     engine_read |-> ##(READ_LATENCY + 1) compare_hit);
 
   compare_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) compare_hit |-> read_history[READ_LATENCY]);
+  assert property (@(posedge clk) disable iff (!checking) compare_hit |-> read_history[READ_LATENCY]);
 
   // ==========================================================================
   // Compare
   // ==========================================================================
   fail_bits_after_compare :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_bits != '0 |-> compare_q);
+  assert property (@(posedge clk) disable iff (!checking) fail_bits != '0 |-> compare_q);
 
   fail_bits_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     compare_q |-> fail_bits == (read_data_q ^ expected_q));
 
 endmodule

@@ -53,6 +53,25 @@ module mlb_mbist_seq_chk
   input logic [OP_COUNT_WIDTH-1:0] element_count
 );
 
+  // ==========================================================================
+  // Arming
+  // ==========================================================================
+  // The checker arms after two reset edges in a row, from declared zeros.
+  // In simulation the synchronized reset and every flop start from random
+  // values, and a spurious first edge can reach some flops only.
+  logic reset_held = 1'b0;
+  logic armed = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && armed;
+
   localparam int unsigned COMPARE_DEPTH = READ_LATENCY + 1;
   localparam int unsigned RECORD_DEPTH = READ_LATENCY + 2;
   localparam int unsigned GAP_WIDTH = 2;
@@ -89,75 +108,75 @@ module mlb_mbist_seq_chk
   // Requests
   // ==========================================================================
   request_to_selected_memory :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     mem_en |-> 32'(mem_sel) < NUM_MEMS && select[mem_sel]);
 
   request_only_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_en |-> !idle);
+  assert property (@(posedge clk) disable iff (!checking) mem_en |-> !idle);
 
   one_memory_per_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_en && $past(
+  assert property (@(posedge clk) disable iff (!checking) mem_en && $past(
       mem_en
   ) |-> mem_sel == $past(
       mem_sel
   ));
 
   element_gap_at_most_two :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_en |-> gap <= GAP_WIDTH'(2));
+  assert property (@(posedge clk) disable iff (!checking) mem_en |-> gap <= GAP_WIDTH'(2));
 
   element_count_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     mem_en |-> element_count <= OP_COUNT_WIDTH'(MAX_OPS));
 
   no_request_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) aborting && aborting_q |-> !mem_en);
+  assert property (@(posedge clk) disable iff (!checking) aborting && aborting_q |-> !mem_en);
 
   // ==========================================================================
   // Compare and fail record pipeline
   // ==========================================================================
   compare_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) cmp_valid |-> $past(
       mem_en && !mem_we, COMPARE_DEPTH
   ) && cmp_sel == $past(
       mem_sel, COMPARE_DEPTH
   ));
 
   read_reaches_compare :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     mem_en && !mem_we |-> ##COMPARE_DEPTH cmp_valid);
 
   record_follows_compare :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> $past(cmp_valid));
+  assert property (@(posedge clk) disable iff (!checking) record_valid |-> $past(cmp_valid));
 
   record_address :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> ra_fail_addr == $past(
+  assert property (@(posedge clk) disable iff (!checking) record_valid |-> ra_fail_addr == $past(
       mem_addr, RECORD_DEPTH
   ));
 
   record_only_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> !idle);
+  assert property (@(posedge clk) disable iff (!checking) record_valid |-> !idle);
 
   record_only_in_test_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_fail_valid |-> !verify && record_valid);
+  assert property (@(posedge clk) disable iff (!checking) ra_fail_valid |-> !verify && record_valid);
 
   // ==========================================================================
   // Analysis handshake
   // ==========================================================================
   pass_start_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_pass_start |-> !in_flight);
+  assert property (@(posedge clk) disable iff (!checking) ra_pass_start |-> !in_flight);
 
   pass_end_after_last_record :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_pass_end |-> !in_flight && !mem_en);
+  assert property (@(posedge clk) disable iff (!checking) ra_pass_end |-> !in_flight && !mem_en);
 
   clear_with_pass_start :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_clear |-> ra_pass_start && repair_en);
+  assert property (@(posedge clk) disable iff (!checking) ra_clear |-> ra_pass_start && repair_en);
 
   load_after_repair_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     ra_load |-> ra_done && ra_repairable && repair_en && !verify);
 
   memory_fixed_within_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       !idle
   ) && !idle && !pass_begin |-> $stable(
       ra_mem
@@ -167,13 +186,13 @@ module mlb_mbist_seq_chk
   // Run end and results
   // ==========================================================================
   done_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> idle && !in_flight && !mem_en);
+  assert property (@(posedge clk) disable iff (!checking) done |-> idle && !in_flight && !mem_en);
 
   done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+  assert property (@(posedge clk) disable iff (!checking) done |=> !done);
 
   results_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) idle && !start |=> $stable(
+  assert property (@(posedge clk) disable iff (!checking) idle && !start |=> $stable(
       result
   ) && $stable(
       fail_count
@@ -188,7 +207,7 @@ module mlb_mbist_seq_chk
   ));
 
   first_fail_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     first_valid && !(idle && start) |=> first_valid && $stable(
       first_addr
   ) && $stable(
@@ -198,19 +217,19 @@ module mlb_mbist_seq_chk
   for (genvar m = 0; m < MAX_MEMS; m++) begin : g_memory
     if (m >= NUM_MEMS) begin : g_absent
       absent_not_run :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
         result[m*RESULT_WIDTH+:RESULT_WIDTH] == RESULT_NOT_RUN
         && fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] == '0);
     end else begin : g_present
       fail_count_saturates :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
         !(idle && start) |=> fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
                              >= $past(
           fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
       ));
 
       result_code_legal :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
         result[m*RESULT_WIDTH+:RESULT_WIDTH] <= RESULT_FAIL_AFTER_REPAIR);
     end
   end

@@ -50,6 +50,25 @@ module mlb_sn_link_chk
   input logic                          link_capture
 );
 
+  // ==========================================================================
+  // Arming
+  // ==========================================================================
+  // The checker arms after two reset edges in a row, from declared zeros.
+  // In simulation the synchronized reset and every flop start from random
+  // values, and a spurious first edge can reach some flops only.
+  logic reset_held = 1'b0;
+  logic armed = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && armed;
+
   // The helper state below frames packets by counting valid words from the
   // last start of packet, independently of the link's state machine.
 
@@ -200,62 +219,62 @@ module mlb_sn_link_chk
   // Bus stage, framing and order
   // ==========================================================================
   forward_after_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == expected_valid);
+  assert property (@(posedge clk) disable iff (!checking) out_valid == expected_valid);
 
   forward_keeps_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sop == expected_sop);
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> out_sop == expected_sop);
 
   forward_only_input_words :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == expected_data);
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> out_data == expected_data);
 
   // ==========================================================================
   // Requests to the register file
   // ==========================================================================
   write_only_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req == model_write);
+  assert property (@(posedge clk) disable iff (!checking) wr_req == model_write);
 
   read_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req == read_due);
+  assert property (@(posedge clk) disable iff (!checking) rd_req == read_due);
 
   request_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     rd_req || wr_req |-> addr == packet_header[HEADER_REG_LSB+:REG_ADDR_WIDTH]);
 
   write_data_collected :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> wdata == write_data);
+  assert property (@(posedge clk) disable iff (!checking) wr_req |-> wdata == write_data);
 
   requests_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_req && wr_req));
+  assert property (@(posedge clk) disable iff (!checking) !(rd_req && wr_req));
 
   overflow_on_marked_start :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow == (in_valid && in_sop && in_mark));
+  assert property (@(posedge clk) disable iff (!checking) overflow == (in_valid && in_sop && in_mark));
 
   // ==========================================================================
   // Scan payload
   // ==========================================================================
   scan_start_on_header :
-  assert property (@(posedge clk) disable iff (!rst_n) start == model_start);
+  assert property (@(posedge clk) disable iff (!checking) start == model_start);
 
   scan_words_of_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid == model_payload);
+  assert property (@(posedge clk) disable iff (!checking) word_valid == model_payload);
 
   scan_last_only_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) last == model_last);
+  assert property (@(posedge clk) disable iff (!checking) last == model_last);
 
   scan_word_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     word_valid |-> word_index == PACKET_WORDS_WIDTH'(offset));
 
   scan_capture_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> capture == header[HEADER_CAPTURE]);
+  assert property (@(posedge clk) disable iff (!checking) start |-> capture == header[HEADER_CAPTURE]);
 
   scan_capture_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     word_valid |-> capture == packet_header[HEADER_CAPTURE]);
 
   // the scan host inserts only into payload words
   unload_only_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) !word_valid |-> unload_mask == '0);
+  assert property (@(posedge clk) disable iff (!checking) !word_valid |-> unload_mask == '0);
 
   // ==========================================================================
   // Link state against the reference framing
@@ -281,57 +300,57 @@ module mlb_sn_link_chk
                      && position_offset < POSITION_WIDTH'(packet_words);
 
   reference_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     framed ? position != '0 : position == POSITION_NONE);
 
   state_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) framed == (link_state != STATE_BLOCK));
+  assert property (@(posedge clk) disable iff (!checking) framed == (link_state != STATE_BLOCK));
 
   state_header :
-  assert property (@(posedge clk) disable iff (!rst_n) (link_state == STATE_HEADER) == (
+  assert property (@(posedge clk) disable iff (!checking) (link_state == STATE_HEADER) == (
       HEADER_WORDS > 1 && framed && position == POSITION_WIDTH'(1)));
 
   state_write_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     (link_state == STATE_WRITE_DATA) == (open_data && is_write));
 
   state_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     (link_state == STATE_READ_DATA) == (open_data && is_read));
 
   state_write_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     (link_state == STATE_WRITE_STATUS) == (framed && is_write && position == STATUS_POSITION));
 
   state_read_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     (link_state == STATE_READ_STATUS) == (framed && is_read && position == STATUS_POSITION));
 
   state_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     (link_state == STATE_PAYLOAD) == open_payload);
 
   index_in_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     open_data || open_payload |-> link_index == PACKET_WORDS_WIDTH'(position_offset));
 
   index_in_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     framed && position < DATA_FIRST |-> link_index == '0);
 
   snapshot_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     framed && is_read && !read_due && position >= DATA_FIRST && position <= STATUS_POSITION
       |-> link_data == snapshot && link_read_refused == snapshot_refused);
 
   header_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n) framed && position >= DATA_FIRST |->
+  assert property (@(posedge clk) disable iff (!checking) framed && position >= DATA_FIRST |->
       link_addr == packet_header[HEADER_REG_LSB+:REG_ADDR_WIDTH]
       && link_capture == packet_header[HEADER_CAPTURE]);
 
   for (genvar k = 0; k < DATA_WORDS; k++) begin : g_write_words_held
     write_words_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
       framed && is_write && position > DATA_FIRST + k && position <= STATUS_POSITION
         |-> link_data[k*BUS_WIDTH+:BUS_WIDTH] == write_data[k*BUS_WIDTH+:BUS_WIDTH]);
   end

@@ -1,0 +1,309 @@
+// ============================================================================
+// mlb_mbist_repair.sv : staging and active repair registers, repair chain
+// ============================================================================
+
+module mlb_mbist_repair
+  import mlb_sn_pkg::*;
+#(
+  parameter int unsigned NUM_MEMS   = 2,
+  parameter int unsigned ADDR_WIDTH = 10,
+  parameter int unsigned DATA_WIDTH = 32,
+  parameter int unsigned SPARE_ROWS = 2,
+  parameter int unsigned SPARE_COLS = 2,
+
+  localparam int unsigned ROW_SLOTS = (SPARE_ROWS > 0) ? SPARE_ROWS : 1,
+  localparam int unsigned COL_SLOTS = (SPARE_COLS > 0) ? SPARE_COLS : 1,
+  localparam int unsigned ROW_PORTS = NUM_MEMS * ROW_SLOTS,
+  localparam int unsigned COL_PORTS = NUM_MEMS * COL_SLOTS
+) (
+  input  logic                                                      clk,
+  input  logic                                                      rst_n,
+         mlb_mbist_ra_if.repair                                     ra,
+         mlb_mbist_repair_if.repair                                 regs,
+  input  logic                                                      repair_shift,
+  input  logic                                                      repair_si,
+  output logic                                                      repair_so,
+  output logic                      [                ROW_PORTS-1:0] row_en,
+  output logic                      [     ROW_PORTS*ADDR_WIDTH-1:0] row_addr,
+  output logic                      [                COL_PORTS-1:0] col_en,
+  output logic                      [COL_PORTS*BIT_INDEX_WIDTH-1:0] col_idx
+);
+
+  // ==========================================================================
+  // Layout of one memory
+  // ==========================================================================
+  // Bit 0 is nearest repair_so. Each spare is its address or bit index, least
+  // significant bit first, then its enable. Rows come before columns.
+  localparam int unsigned ROW_BITS = ADDR_WIDTH + 1;
+  localparam int unsigned COL_BITS = BIT_INDEX_WIDTH + 1;
+  localparam int unsigned ROW_FIELDS = SPARE_ROWS * ROW_BITS;
+  localparam int unsigned COL_FIELDS = SPARE_COLS * COL_BITS;
+  localparam int unsigned MEM_BITS = ROW_FIELDS + COL_FIELDS;
+  localparam int unsigned CHAIN_BITS = NUM_MEMS * MEM_BITS;
+  localparam int unsigned CHAIN_SLOTS = (CHAIN_BITS > 0) ? CHAIN_BITS : 1;
+  localparam int unsigned INDEX_LIMIT_WIDTH = BIT_INDEX_WIDTH + 1;
+  localparam int unsigned ROWS_PER_REG = REG_DATA_WIDTH / ROW_ENTRY_WIDTH;
+  localparam int unsigned COLS_PER_REG = REG_DATA_WIDTH / COL_ENTRY_WIDTH;
+
+  if (NUM_MEMS == 0 || NUM_MEMS > MAX_MEMS || SPARE_ROWS > MAX_SPARES || SPARE_COLS > MAX_SPARES
+      || ADDR_WIDTH > MAX_ADDR_WIDTH || DATA_WIDTH > MAX_DATA_WIDTH) begin : g_range_error
+    $error("mlb_mbist_repair: parameter outside the datasheet range");
+  end
+
+  // the chain, memory m at bits m * MEM_BITS, bit 0 at repair_so
+  logic [CHAIN_SLOTS-1:0] staging;
+  logic [CHAIN_SLOTS-1:0] active;
+
+  assign regs.shifting = repair_shift;
+
+  // ==========================================================================
+  // Column index check
+  // ==========================================================================
+  // a column write is refused when an enabled column names a bit at or past DW
+  always_comb begin
+    logic index_over;
+    index_over = 1'b0;
+    for (int slot = 0; slot < int'(SPARE_COLS); slot++) begin
+      index_over |= regs.wdata[slot*COL_ENTRY_WIDTH+COL_ENABLE]
+                    && ({1'b0, regs.wdata[slot*COL_ENTRY_WIDTH+:BIT_INDEX_WIDTH]}
+                        >= INDEX_LIMIT_WIDTH'(DATA_WIDTH));
+    end
+    regs.wdata_valid = !(regs.index[0] && index_over);
+  end
+
+  if (MEM_BITS == 0) begin : g_no_spares
+    logic unused_inputs;
+
+    assign unused_inputs = ^{clk, rst_n, repair_si, regs.write, regs.apply, regs.bist_active,
+                             regs.index, regs.wdata, ra.mem, ra.clear, ra.load, ra.row_enable,
+                             ra.row_addr[0], ra.col_enable, ra.col_index[0], staging, active};
+
+    assign staging = '0;
+    assign active = '0;
+    assign regs.rdata = '0;
+    assign repair_so = 1'b0;
+    assign row_en = '0;
+    assign row_addr = '0;
+    assign col_en = '0;
+    assign col_idx = '0;
+
+  end else begin : g_spares
+    logic [               MEM_BITS-1:0] alloc_image;
+    logic [               MEM_BITS-1:0] write_image;
+    logic [               MEM_BITS-1:0] load_image;
+    logic [               MEM_BITS-1:0] fill_image;
+    logic                               emptying;
+    logic                               shift;
+    logic                               write_take;
+    logic [             CHAIN_BITS-1:0] shifted;
+    logic [NUM_MEMS*REG_DATA_WIDTH-1:0] read_parts;
+
+    assign shift   = repair_shift && !regs.bist_active;
+    assign shifted = {repair_si, staging[CHAIN_BITS-1:1]};
+
+    // ========================================================================
+    // Images of one memory from the analysis and from a register write
+    // ========================================================================
+    for (genvar slot = 0; slot < SPARE_ROWS; slot++) begin : g_row_image
+      localparam int unsigned BASE = slot * ROW_BITS;
+      localparam int unsigned FIELD = slot * ROW_ENTRY_WIDTH;
+
+      assign alloc_image[BASE+:ROW_BITS] = {ra.row_enable[slot], ra.row_addr[slot]};
+      assign write_image[BASE+:ROW_BITS] = {
+        regs.wdata[FIELD+ROW_ENABLE], regs.wdata[FIELD+:ADDR_WIDTH]
+      };
+    end
+
+    for (genvar slot = 0; slot < SPARE_COLS; slot++) begin : g_col_image
+      localparam int unsigned BASE = ROW_FIELDS + slot * COL_BITS;
+      localparam int unsigned FIELD = slot * COL_ENTRY_WIDTH;
+
+      assign alloc_image[BASE+:COL_BITS] = {ra.col_enable[slot], ra.col_index[slot]};
+      assign write_image[BASE+:COL_BITS] = {
+        regs.wdata[FIELD+COL_ENABLE], regs.wdata[FIELD+:BIT_INDEX_WIDTH]
+      };
+    end
+
+    if (SPARE_ROWS == 0) begin : g_no_row_inputs
+      logic unused_rows;
+      assign unused_rows = ^{ra.row_enable, ra.row_addr[0]};
+    end
+
+    if (SPARE_COLS == 0) begin : g_no_col_inputs
+      logic unused_cols;
+      assign unused_cols = ^{ra.col_enable, ra.col_index[0]};
+    end
+
+    // A clear loads a zero image through the same path as a load, so no bit
+    // needs its own clear gate. The image is zero in reset too, which lets
+    // synthesis share it with the reset branch. Loads and clears come only
+    // while the BIST runs and writes are refused, and they win over a write
+    // anyway, so a zero or analysis image never reaches a written memory.
+    assign emptying   = !rst_n || ra.clear;
+    assign load_image = emptying ? '0 : (ra.load ? alloc_image : write_image);
+    assign fill_image = emptying ? '0 : alloc_image;
+    assign write_take = regs.write && !ra.load && !ra.clear;
+
+    // ========================================================================
+    // Memories
+    // ========================================================================
+    for (genvar mem = 0; mem < NUM_MEMS; mem++) begin : g_mem
+      localparam logic [MEM_INDEX_WIDTH:0] ROWS_INDEX = {MEM_INDEX_WIDTH'(mem), 1'b0};
+      localparam logic [MEM_INDEX_WIDTH:0] COLS_INDEX = {MEM_INDEX_WIDTH'(mem), 1'b1};
+
+      logic                                         selected;
+      logic                                         clear_this;
+      logic                                         load_this;
+      logic                                         active_clk;
+      logic [    MEM_BITS-1:0]                      active_q;
+      logic [    MEM_BITS-1:0]                      stage;
+      logic [ROWS_PER_REG-1:0][ROW_ENTRY_WIDTH-1:0] rows_read;
+      logic [COLS_PER_REG-1:0][COL_ENTRY_WIDTH-1:0] cols_read;
+
+      assign selected   = (ra.mem == MEM_INDEX_WIDTH'(mem));
+      assign clear_this = ra.clear && selected;
+      assign load_this  = ra.load && selected;
+
+      // ======================================================================
+      // Stages
+      // ======================================================================
+      // Each group of flops loads through its own clock gate, so no bit needs
+      // a hold multiplexer. The gates stay open in reset.
+      if (SPARE_ROWS > 0) begin : g_row_stage
+        logic                  write_rows;
+        logic                  stage_clk;
+        logic [ROW_FIELDS-1:0] rows_q;
+
+        assign write_rows = write_take && (regs.index == ROWS_INDEX);
+
+        mlb_clock_gate u_gate (
+          .clk_i   (clk),
+          .enable_i(!rst_n || clear_this || load_this || write_rows || shift),
+          .clk_o   (stage_clk)
+        );
+
+        always_ff @(posedge stage_clk) begin
+          if (!rst_n) begin
+            rows_q <= '0;
+          end else if (clear_this || load_this || write_rows) begin
+            rows_q <= load_image[ROW_FIELDS-1:0];
+          end else begin
+            rows_q <= shifted[mem*MEM_BITS+:ROW_FIELDS];
+          end
+        end
+
+        assign staging[mem*MEM_BITS+:ROW_FIELDS] = rows_q;
+      end
+
+      if (SPARE_COLS > 0) begin : g_col_stage
+        logic                  write_cols;
+        logic                  stage_clk;
+        logic [COL_FIELDS-1:0] cols_q;
+
+        assign write_cols = write_take && (regs.index == COLS_INDEX);
+
+        mlb_clock_gate u_gate (
+          .clk_i   (clk),
+          .enable_i(!rst_n || clear_this || load_this || write_cols || shift),
+          .clk_o   (stage_clk)
+        );
+
+        always_ff @(posedge stage_clk) begin
+          if (!rst_n) begin
+            cols_q <= '0;
+          end else if (clear_this || load_this || write_cols) begin
+            cols_q <= load_image[MEM_BITS-1:ROW_FIELDS];
+          end else begin
+            cols_q <= shifted[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS];
+          end
+        end
+
+        assign staging[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS] = cols_q;
+      end
+
+      mlb_clock_gate u_active_gate (
+        .clk_i   (clk),
+        .enable_i(!rst_n || clear_this || load_this || regs.apply),
+        .clk_o   (active_clk)
+      );
+
+      always_ff @(posedge active_clk) begin
+        if (!rst_n) begin
+          active_q <= '0;
+        end else if (clear_this || load_this) begin
+          active_q <= fill_image;
+        end else begin
+          active_q <= stage;
+        end
+      end
+
+      assign active[mem*MEM_BITS+:MEM_BITS] = active_q;
+      assign stage                          = staging[mem*MEM_BITS+:MEM_BITS];
+
+      // ======================================================================
+      // Register images and repair ports
+      // ======================================================================
+      for (genvar slot = 0; slot < ROWS_PER_REG; slot++) begin : g_row_read
+        if (slot < SPARE_ROWS) begin : g_present
+          assign rows_read[slot] = {
+            stage[slot*ROW_BITS+ADDR_WIDTH],
+            (ROW_ENTRY_WIDTH - 1)'(stage[slot*ROW_BITS+:ADDR_WIDTH])
+          };
+        end else begin : g_absent
+          assign rows_read[slot] = '0;
+        end
+      end
+
+      for (genvar slot = 0; slot < COLS_PER_REG; slot++) begin : g_col_read
+        localparam int unsigned BASE = ROW_FIELDS + slot * COL_BITS;
+
+        if (slot < SPARE_COLS) begin : g_present
+          assign cols_read[slot] = {
+            stage[BASE+BIT_INDEX_WIDTH], (COL_ENTRY_WIDTH - 1)'(stage[BASE+:BIT_INDEX_WIDTH])
+          };
+        end else begin : g_absent
+          assign cols_read[slot] = '0;
+        end
+      end
+
+      assign read_parts[mem*REG_DATA_WIDTH+:REG_DATA_WIDTH] = (regs.index == ROWS_INDEX) ? rows_read
+          : (regs.index == COLS_INDEX) ? cols_read : '0;
+
+      if (SPARE_ROWS > 0) begin : g_rows
+        for (genvar slot = 0; slot < SPARE_ROWS; slot++) begin : g_slot
+          localparam int unsigned PORT = mem * SPARE_ROWS + slot;
+          localparam int unsigned BASE = mem * MEM_BITS + slot * ROW_BITS;
+
+          assign row_en[PORT]                          = active[BASE+ADDR_WIDTH];
+          assign row_addr[PORT*ADDR_WIDTH+:ADDR_WIDTH] = active[BASE+:ADDR_WIDTH];
+        end
+      end else begin : g_no_rows
+        assign row_en[mem]                          = 1'b0;
+        assign row_addr[mem*ADDR_WIDTH+:ADDR_WIDTH] = '0;
+      end
+
+      if (SPARE_COLS > 0) begin : g_cols
+        for (genvar slot = 0; slot < SPARE_COLS; slot++) begin : g_slot
+          localparam int unsigned PORT = mem * SPARE_COLS + slot;
+          localparam int unsigned BASE = mem * MEM_BITS + ROW_FIELDS + slot * COL_BITS;
+
+          assign col_en[PORT]                                   = active[BASE+BIT_INDEX_WIDTH];
+          assign col_idx[PORT*BIT_INDEX_WIDTH+:BIT_INDEX_WIDTH] = active[BASE+:BIT_INDEX_WIDTH];
+        end
+      end else begin : g_no_cols
+        assign col_en[mem]                                   = 1'b0;
+        assign col_idx[mem*BIT_INDEX_WIDTH+:BIT_INDEX_WIDTH] = '0;
+      end
+    end
+
+    always_comb begin
+      regs.rdata = '0;
+      for (int mem = 0; mem < int'(NUM_MEMS); mem++) begin
+        regs.rdata |= read_parts[mem*REG_DATA_WIDTH+:REG_DATA_WIDTH];
+      end
+    end
+
+    assign repair_so = staging[0];
+  end
+
+endmodule
