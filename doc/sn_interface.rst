@@ -184,11 +184,11 @@ The node comes out of reset holding the core: core_reset_req is high, the
 core clock is stopped and the collars hold the memories. It then waits for
 core_reset_ack high, and, when ``repair_wait`` is high, also for a
 ``repair_update`` pulse (section 10), which is taken at any time from the
-end of reset until the clock opens. It then opens the core clock and
-returns the collars to functional in the same cycle, and keeps
-core_reset_req high for two more edges, so the core receives at least two
-clock edges with its reset asserted. It then drops core_reset_req, waits
-for core_reset_ack low and waits for quiesce_ack low. Until the end of this
+end of reset until the clock opens. It then returns the collars to
+functional and opens the core clock with the same timing as the exit
+(section 7.2), so the core receives at least two clock edges with its reset
+asserted before core_reset_req falls. It then waits for core_reset_ack low
+and for quiesce_ack low. Until the end of this
 sequence STATUS.BUSY reads one and every start is refused. Control packets
 are otherwise served normally during the release.
 
@@ -200,7 +200,9 @@ so that the core's first clock edge after a scan or a BIST run finds it in
 reset, whether its reset is synchronous or not. The core's reset must be
 asserted without core_clk, because the core clock is stopped until the
 node sees the acknowledge. The SoC must answer core_reset_req after every
-rst_n, or the node stays busy. The SoC must not
+rst_n, or the node stays busy. A core must not raise quiesce_ack after
+quiesce_req has fallen, because after an abandoned entry the node returns
+to idle as soon as it sees quiesce_ack low. The SoC must not
 derive ``rst_n`` from core_reset_req. Two nodes with one node_id on a chain
 are an integration error, and node_id 63 is the broadcast address, which no
 node may carry.
@@ -376,8 +378,8 @@ STATUS                8        BIST_DONE, W1C, a BIST run has ended
 STATUS                9        SCAN_FAIL, W1C, a compare failed or an overrun
 STATUS                10       OVERRUN, W1C, a slice broke the spacing rule
 STATUS                11       OVERFLOW, W1C, the bridge dropped a packet's words
-STATUS                12       REPAIR_STRAY, W1C, repair_update came while the core
-                               was not held
+STATUS                12       REPAIR_STRAY, W1C, repair_update came outside the
+                               window of section 10.1
 COMMAND               0        BIST_START
 COMMAND               1        ABORT
 COMMAND               2        APPLY
@@ -501,18 +503,20 @@ Entry
 -----
 
 Enabling the scan host, BIST_START and APPLY run the entry. The node raises
-quiesce_req and waits for quiesce_ack high. In the cycle after it sees the
-acknowledge (edge G), the core clock gate closes and the collars switch to
-the engine. Edge G carries the core's last free-running pulse. For the
-scan host, scan_mode and core_scan_en rise at edge G, the scan-out register
-loads the chain tails at edge G + 1 and STATUS.SCAN_READY rises at edge
-G + 2, so the first shift pulse comes at edge G + 4 or later. For a BIST
-run, the engine starts. For APPLY, the copy is made.
+quiesce_req and waits for quiesce_ack high. At the edge at which it sees
+the acknowledge the collars switch to the engine, and the core clock gate
+closes at the next edge (edge G), which carries the core's last
+free-running pulse. For the scan host, scan_mode and core_scan_en rise at
+edge G, the scan-out register loads the chain tails at edge G + 1 and
+STATUS.SCAN_READY rises at edge G + 2, so the first shift pulse comes at
+edge G + 4 or later. For a BIST run, the engine starts. For APPLY, the copy
+is made.
 
-A disable or an ABORT that commits before the node has seen quiesce_ack
-abandons the entry: the node drops quiesce_req, waits for quiesce_ack low
+A disable or an ABORT that commits at or before the edge at which the node
+sees quiesce_ack abandons the entry: the node drops quiesce_req, waits for quiesce_ack low
 and returns to idle without taking the core. An aborted BIST run then ends
-with BIST_DONE set and the previous results standing.
+with BIST_DONE set, every memory NOT_RUN and neither mbist_pass nor
+mbist_fail.
 
 Exit
 ----
@@ -520,10 +524,11 @@ Exit
 Disabling the scan host, the end of a BIST run, an abort and the end of
 APPLY run the exit. core_scan_en and scan_mode fall and core_reset_req rises
 while the core clock is still stopped and the collars still hold the
-memories. After the node sees core_reset_ack high, the core clock runs
-free and the collars return to functional in the same cycle. Two edges
-later the node drops core_reset_req, so the core receives at least two
-clock edges with its reset asserted. It then waits for core_reset_ack low,
+memories. At the edge at which the node sees core_reset_ack high the
+collars return to functional, core_clk pulses again from the second edge
+after it, and core_reset_req falls at the third, so the core receives at
+least two clock edges with its reset asserted. The node then waits for
+core_reset_ack low,
 drops quiesce_req and waits for quiesce_ack low. The node is idle again,
 and STATUS.BUSY falls, in the cycle after it sees quiesce_ack low.
 
@@ -639,7 +644,8 @@ per node, so a stream must keep it for the node with the largest
 requirement.
 
 A slice whose first word arrives earlier is an overrun. If its packet
-completes, the node sets STATUS.OVERRUN and STATUS.SCAN_FAIL, inserts no
+completes, the node sets STATUS.OVERRUN and STATUS.SCAN_FAIL at edge L + 1,
+inserts no
 unload bits, shifts nothing and counts nothing, and from then on takes no
 slice until the host is disabled and enabled again. STATUS.SCAN_READY falls
 at edge L + 1 of the overrunning packet, later SCAN packets pass unchanged
@@ -719,10 +725,9 @@ is a failing read, and its failing bits are the XOR of the two words. In the
 test pass every failing read counts in the memory's fail count, and the
 first failing read of the run is recorded in MBIST_FIRST and
 MBIST_FIRST_BITS0 and 1. The reads of a verify pass are compared but do
-not count. BIST_START clears STATUS.BIST_DONE, mbist_pass and mbist_fail at
-once, and the fail counts, the first-fail record and MBIST_RESULT when the
-entry ends and the engine starts, so a READ during the entry returns the
-previous run's values.
+not count. BIST_START clears STATUS.BIST_DONE, mbist_pass, mbist_fail, the
+fail counts, the first-fail record and MBIST_RESULT at the edge at which it
+commits.
 
 A pass over a memory of 2^AW words with a program of P operations takes at
 most P x 2^AW + 2E cycles from its first to its last memory request, with E
@@ -800,9 +805,13 @@ cases:
   passes) restores the active stage from the staging stage, so the core
   never gets back a memory with less repair than it had.
 * ``repair_update`` copies every staging stage into its active stage when
-  it comes while core_reset_req is high and the core clock is stopped: in
-  the release after rst_n from the end of reset until the clock opens, and
-  in every exit from the rise of core_reset_req until the clock opens.
+  it is sampled at an edge at which core_reset_req is high and the collars
+  hold the memories: in the release, from the end of reset up to and
+  including the edge at which the collars return to functional, and in
+  every exit, from the edge after core_reset_req rises up to and including
+  that edge. In the release with repair_wait high, the collars return at
+  the edge at which the node has both seen core_reset_ack high and taken a
+  repair_update.
 * APPLY runs the entry, copies every staging stage into its active stage
   and runs the exit.
 

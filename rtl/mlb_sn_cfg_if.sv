@@ -13,13 +13,15 @@ interface mlb_sn_cfg_if #(
   // --------------------------------------------------------------------------
   // hold: the core clock is stopped but for scan pulses and the collars
   // drive the memories. scan_active: the scan host takes slices and scan
-  // enable is high between captures. clear is a pulse with the enabling write.
+  // enable is high between captures. scan_enabled: SCAN_CTRL.ENABLE, from
+  // the enabling commit to the disabling one. clear is a pulse with the
+  // enabling write.
   logic                             hold;
   logic                             scan_active;
+  logic                             scan_enabled;
   logic                             clear;
   logic                             mode;
   logic [         SETTLE_WIDTH-1:0] settle;
-  logic [   PACKET_WORDS_WIDTH-1:0] packet_words;
   logic [   SLICE_OFFSET_WIDTH-1:0] slice_offset;
 
   // --------------------------------------------------------------------------
@@ -37,10 +39,10 @@ interface mlb_sn_cfg_if #(
   modport regs(
       output hold,
       output scan_active,
+      output scan_enabled,
       output clear,
       output mode,
       output settle,
-      output packet_words,
       output slice_offset,
       input busy,
       input fail_event,
@@ -54,10 +56,10 @@ interface mlb_sn_cfg_if #(
   modport scan(
       input hold,
       input scan_active,
+      input scan_enabled,
       input clear,
       input mode,
       input settle,
-      input packet_words,
       input slice_offset,
       output busy,
       output fail_event,

@@ -195,6 +195,8 @@ module mlb_sn_top
       .core_scan_out(core_scan_out)
     );
   end else begin : g_no_scan
+    logic [4:0] unused_scan;
+
     assign scan_if.unload_mask  = '0;
     assign scan_if.unload_bits  = '0;
     assign cfg_if.busy          = 1'b0;
@@ -207,6 +209,13 @@ module mlb_sn_top
     assign occ_if.shift         = 1'b0;
     assign occ_if.capture       = 1'b0;
     assign core_scan_in         = '0;
+
+    // the scan host's inputs have no load without it
+    assign unused_scan[0]       = ^{scan_if.start, scan_if.capture, scan_if.word_valid};
+    assign unused_scan[1]       = ^{scan_if.last, scan_if.word_index, scan_if.word};
+    assign unused_scan[2]       = ^{cfg_if.scan_enabled, cfg_if.clear, cfg_if.mode};
+    assign unused_scan[3]       = ^{cfg_if.slice_offset, occ_if.reload, occ_if.busy};
+    assign unused_scan[4]       = ^core_scan_out;
   end
 
   // The clock control stays in a memory-only node, because the core clock
@@ -308,6 +317,8 @@ module mlb_sn_top
       .col_idx     (mem_col_idx)
     );
   end else begin : g_no_mbist
+    logic [5:0] unused_mbist;
+
     assign mbist_if.done         = 1'b0;
     assign mbist_if.result       = '0;
     assign mbist_if.first_valid  = 1'b0;
@@ -328,6 +339,14 @@ module mlb_sn_top
     assign mem_col_en            = '0;
     assign mem_col_idx           = '0;
     assign repair_so             = 1'b0;
+
+    // the BIST and repair inputs have no load without them
+    assign unused_mbist[0]       = ^{mbist_if.start, mbist_if.abort, mbist_if.select};
+    assign unused_mbist[1]       = ^{mbist_if.background, mbist_if.repair_en, mbist_if.march};
+    assign unused_mbist[2]       = ^{repair_if.index, repair_if.write, repair_if.wdata};
+    assign unused_mbist[3]       = ^{repair_if.apply, repair_if.bist_active, func_mem_en};
+    assign unused_mbist[4]       = ^{func_mem_we, func_mem_addr, func_mem_wdata, mem_rdata};
+    assign unused_mbist[5]       = ^{repair_shift, repair_si};
   end
 
 endmodule
