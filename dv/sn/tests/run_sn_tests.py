@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_sn_tests.py : build and run the scan network node's network tests
+# =============================================================================
+"""Every dv/sn/tests/test_sn_*.py module is picked up. A module names the
+configurations of its tests in a literal SN_CONFIGS dictionary, by test name,
+with the key "*" for its other tests. A test that no entry names runs in the
+default configuration only. A module can add configurations of its own in a
+literal SN_CONFIG_PARAMS dictionary, each a set of harness parameters over
+the base set.
+"""
+
+import argparse
+import ast
+import json
+import os
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+import zlib
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = ROOT / "build" / "sn_top"
+TOPLEVEL = "mlb_sn_tb_top"
+KNOWN_FAILURES = HERE / "known_failures.txt"
+
+# =============================================================================
+# Configurations
+# =============================================================================
+
+BASE = dict(BUS_WIDTH=16, NUM_CHANNELS=8, NUM_MEMS=2, MEM_ADDR_WIDTH=5, MEM_DATA_WIDTH=32, MEM_READ_LATENCY=1,
+            SPARE_ROWS=2, SPARE_COLS=2, ASYNC_NODE=0, CHAIN_LENGTH=4, CORE_WIDTH=4)
+
+CONFIGS = {
+    "default": dict(BASE, NUM_CHANNELS=32, CHAIN_LENGTH=2),
+    "w8":      dict(BASE, BUS_WIDTH=8, NUM_CHANNELS=6, CHAIN_LENGTH=5, NUM_MEMS=1, MEM_ADDR_WIDTH=4,
+                    MEM_DATA_WIDTH=8, MEM_READ_LATENCY=2, SPARE_ROWS=1, SPARE_COLS=2),
+    "w32":     dict(BASE, BUS_WIDTH=32, NUM_CHANNELS=12, CHAIN_LENGTH=3, MEM_ADDR_WIDTH=6,
+                    MEM_DATA_WIDTH=64, SPARE_ROWS=2, SPARE_COLS=1),
+    "mem1k":   dict(BASE, NUM_MEMS=1, MEM_ADDR_WIDTH=10),
+}
+
+# spare row and column counts for the repair tests
+for _rows in range(3):
+    for _cols in range(3):
+        CONFIGS[f"r{_rows}c{_cols}"] = dict(BASE, SPARE_ROWS=_rows, SPARE_COLS=_cols)
+
+# The asynchronous node needs the input bridge.
+if (ROOT / "rtl" / "mlb_sn_bridge.sv").exists():
+    CONFIGS["async"] = dict(BASE, ASYNC_NODE=1)
+
+# Every flop starts from its own random value.
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# Warnings that stay non-fatal, each for a reason outside the design's behaviour.
+WAIVERS = {
+    # Verilator renames a signal that matches a C++ name (abort); simulation is unaffected.
+    "SYMRSVDWORD": "signal named like a C++ library function",
+}
+
+TEST_TIMEOUT_S = 600
+
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+def file_list(path):
+    lines = (line.split("//", 1)[0].strip() for line in path.read_text().splitlines())
+    return [ROOT / line for line in lines if line]
+
+
+def sources(mem_model, design_list, checker_list):
+    design = file_list(design_list)
+    checkers = file_list(checker_list)
+    testbench = [ROOT / "dv" / "tb" / "mlb_tb_core.sv", mem_model, HERE.parent / "tb" / "mlb_sn_tb_chain.sv",
+                 HERE.parent / "tb" / "mlb_sn_tb_top.sv"]
+    missing = [str(p.relative_to(ROOT)) for p in design + checkers + testbench if not p.exists()]
+    if missing:
+        raise FileNotFoundError(f"missing sources: {', '.join(missing)}")
+    return design + checkers + testbench
+
+
+# =============================================================================
+# Test discovery
+# =============================================================================
+
+def is_cocotb_test(decorator):
+    target = decorator.func if isinstance(decorator, ast.Call) else decorator
+    return isinstance(target, ast.Attribute) and target.attr == "test" and getattr(target.value, "id", "") == "cocotb"
+
+
+def discover():
+    """(module, test, configs) for every cocotb test of every module."""
+    found = []
+    for path in sorted(HERE.glob("test_sn_*.py")):
+        tree = ast.parse(path.read_text(), filename=str(path))
+        configs = {}
+        for node in tree.body:
+            if not isinstance(node, ast.Assign):
+                continue
+            names = [getattr(t, "id", "") for t in node.targets]
+            if "SN_CONFIGS" in names:
+                configs = ast.literal_eval(node.value)
+            if "SN_CONFIG_PARAMS" in names:
+                for name, params in ast.literal_eval(node.value).items():
+                    CONFIGS.setdefault(name, dict(BASE, **params))
+        for node in tree.body:
+            if isinstance(node, ast.AsyncFunctionDef) and any(is_cocotb_test(d) for d in node.decorator_list):
+                names = configs.get(node.name, configs.get("*", ["default"]))
+                found.append((path.stem, node.name, list(names)))
+    return found
+
+
+def load_known():
+    """{(config, test): reason}; a config of * stands for every configuration."""
+    known = {}
+    if not KNOWN_FAILURES.exists():
+        return known
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        key, _, reason = line.partition(" ")
+        config, _, test = key.partition("/")
+        known[(config, test)] = reason.strip()
+    return known
+
+
+def known_reason(known, config, test):
+    return known.get((config, test), known.get(("*", test)))
+
+
+# =============================================================================
+# Build and run
+# =============================================================================
+
+def get_runner():
+    from cocotb_tools.runner import get_runner as cocotb_runner
+    return cocotb_runner("verilator")
+
+
+def build(name, mem_model, design_list, checker_list):
+    runner = get_runner()
+    # The tests are short, so compile time dominates. Unoptimized model code
+    # builds about a quarter faster and runs the suite as fast.
+    if "OPT_FAST" not in os.environ.get("MAKEFLAGS", ""):
+        os.environ["MAKEFLAGS"] = " ".join(filter(None, [os.environ.get("MAKEFLAGS", ""), "OPT_FAST=-O0"]))
+    runner.build(
+        sources=sources(mem_model, design_list, checker_list),
+        hdl_toplevel=TOPLEVEL,
+        parameters=CONFIGS[name],
+        build_args=BUILD_ARGS + [f"-Wno-{warning}" for warning in WAIVERS],
+        build_dir=BUILD / name,
+        timescale=("1ns", "1ps"),
+        always=True,
+        log_file=BUILD / name / "build.log",
+    )
+
+
+def worker(name, module, test):
+    """Runs one test in this process; the parent enforces the time limit."""
+    seed = zlib.crc32(f"{name}:{test}".encode()) & 0x7FFFFFFF
+    test_dir = BUILD / name / test
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    get_runner().test(
+        test_module=module,
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=test,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        build_dir=BUILD / name,
+        test_dir=test_dir,
+        results_xml=str(results),
+        extra_env={"SN_CONFIG": name, "SN_PARAMS": json.dumps(CONFIGS[name])},
+        log_file=test_dir / "sim.log",
+    )
+
+
+def run_test(name, module, test):
+    test_dir = BUILD / name / test
+    results = test_dir / "results.xml"
+    started = time.monotonic()
+    command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, module, test]
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
+    try:
+        _, stderr = process.communicate(timeout=TEST_TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return "ERROR", time.monotonic() - started, f"timed out after {TEST_TIMEOUT_S} s"
+    elapsed = time.monotonic() - started
+    if not results.exists():
+        tail = (stderr or "").strip().splitlines()[-1:] or ["no results file"]
+        return "ERROR", elapsed, f"no results: {tail[0]}"
+    verdict, message = "ERROR", "test not found in results"
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        if case.get("name", "").endswith(test):
+            failure = case.find("failure")
+            error = case.find("error")
+            if failure is None and error is None:
+                verdict, message = "PASS", ""
+            else:
+                node = failure if failure is not None else error
+                verdict, message = "FAIL", (node.get("message") or node.text or "").strip()
+    return verdict, elapsed, message
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the scan network node's network tests")
+    parser.add_argument("--config", action="append", help="configuration to run")
+    parser.add_argument("--test", action="append", help="test name to run")
+    parser.add_argument("--module", action="append", help="test module to run")
+    parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
+    parser.add_argument("--mem-model", type=Path, default=HERE.parent / "tb" / "mlb_sn_tb_mem.sv",
+                        help="behavioural memory model source")
+    parser.add_argument("--design-list", type=Path, default=ROOT / "rtl" / "mlb_sn.f", help="design file list")
+    parser.add_argument("--checker-list", type=Path, default=ROOT / "rtl" / "mlb_sn_sva.f", help="checker file list")
+    parser.add_argument("--build-dir", type=Path, help="build folder instead of build/sn_top")
+    parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    parser.add_argument("--worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
+    args = parser.parse_args()
+
+    sys.path.insert(0, str(HERE))
+    paths = [HERE, HERE.parent / "model", ROOT / "dv" / "model"]
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(p) for p in paths] + [os.environ.get("PYTHONPATH", "")])
+    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
+    os.environ.setdefault("TMPDIR", "/tmp")
+
+    global BUILD
+    if args.build_dir:
+        BUILD = args.build_dir.resolve()
+        os.environ["SN_BUILD_DIR"] = str(BUILD)
+    elif os.environ.get("SN_BUILD_DIR"):
+        BUILD = Path(os.environ["SN_BUILD_DIR"])
+
+    tests = discover()
+    if args.worker:
+        worker(*args.worker)
+        return 0
+
+    known = load_known()
+    configs = args.config or list(CONFIGS)
+    unknown = [name for name in configs if name not in CONFIGS]
+    if unknown:
+        parser.error(f"unknown configuration {', '.join(unknown)}")
+    plan = {}
+    for module, test, names in tests:
+        if args.test and test not in args.test:
+            continue
+        if args.module and module not in args.module:
+            continue
+        for name in names:
+            if name in configs or (not args.config and name not in CONFIGS):
+                plan.setdefault(name, []).append((module, test))
+    if args.list:
+        for name, entries in plan.items():
+            for module, test in entries:
+                print(f"{name:8} {module:22} {test}")
+        return 0
+
+    rows = []
+    for name, entries in plan.items():
+        if name not in CONFIGS:
+            for module, test in entries:
+                rows.append((name, test, "ERROR", 0.0, f"configuration {name} does not exist in this tree"))
+            continue
+        if not args.no_build:
+            started = time.monotonic()
+            (BUILD / name).mkdir(parents=True, exist_ok=True)
+            try:
+                build(name, args.mem_model.resolve(), args.design_list.resolve(), args.checker_list.resolve())
+            except Exception as error:  # a build that fails fails every test of it
+                text = str(error).splitlines()[0] if str(error) else type(error).__name__
+                for module, test in entries:
+                    rows.append((name, test, "ERROR", 0.0, f"build failed: {text}"))
+                print(f"build of {name} failed: {text}", flush=True)
+                continue
+            print(f"built {name} in {time.monotonic() - started:.0f} s", flush=True)
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = [(test, pool.submit(run_test, name, module, test)) for module, test in entries]
+            for test, future in futures:
+                verdict, elapsed, message = future.result()
+                rows.append((name, test, verdict, elapsed, message))
+                print(f"{verdict:5} {name:8} {test} ({elapsed:.1f} s)", flush=True)
+
+    print()
+    print(f"{'Config':8}  {'Test':40}  {'Result':6}  {'Time':>7}")
+    print(f"{'-' * 8}  {'-' * 40}  {'-' * 6}  {'-' * 7}")
+    for name, test, verdict, elapsed, _ in rows:
+        listed = known_reason(known, name, test) is not None
+        shown = "KNOWN" if verdict == "FAIL" and listed else verdict
+        print(f"{name:8}  {test:40}  {shown:6}  {elapsed:6.1f}s")
+
+    # only a real failure counts as known; a crash or a time-out never does
+    known_rows = [r for r in rows if r[2] == "FAIL" and known_reason(known, r[0], r[1]) is not None]
+    failed = [r for r in rows if r[2] != "PASS" and r not in known_rows]
+    fixed = [r for r in rows if r[2] == "PASS" and known_reason(known, r[0], r[1]) is not None]
+    passed = len(rows) - len(failed) - len(known_rows)
+    print(f"\n{passed} passed, {len(failed)} failed, {len(known_rows)} known failures")
+    for name, test, verdict, _, message in failed:
+        first_line = message.splitlines()[0] if message else ""
+        print(f"  {verdict} {name}/{test}: {first_line[:300]}")
+    for name, test, _, _, _ in known_rows:
+        print(f"  known failure {name}/{test}: {known_reason(known, name, test)}")
+    for name, test, _, _, _ in fixed:
+        print(f"  listed as a known failure but passes: {name}/{test}")
+    return 1 if failed or fixed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
