@@ -8,7 +8,11 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov venv clean
+.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov model \
+	venv clean
+
+# blocks of the repository, each with its own builds, tests and tables
+BLOCKS ?= lbist sn
 
 all: lint elab test
 
@@ -26,10 +30,10 @@ $(VENV)/.installed: dv/requirements.txt
 # Static checks
 # -----------------------------------------------------------------------------
 lint:
-	bash scripts/lint.sh
+	for block in $(BLOCKS); do bash scripts/lint.sh $$block || exit 1; done
 
 elab:
-	bash scripts/elab.sh
+	for block in $(BLOCKS); do bash scripts/elab.sh $$block || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Simulation
@@ -57,7 +61,7 @@ coverage: venv
 # Proofs
 # -----------------------------------------------------------------------------
 formal:
-	bash dv/formal/run_formal.sh
+	for block in $(BLOCKS); do bash dv/formal/run_formal.sh $$block || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Mutants, deliberate test bugs planted in copies under build/mutants
@@ -80,6 +84,12 @@ pnr: venv
 # -----------------------------------------------------------------------------
 faultcov:
 	$(PYTHON) scripts/faultcov.py
+
+# -----------------------------------------------------------------------------
+# Murphi models of the node's packet protocol, outside CI
+# -----------------------------------------------------------------------------
+model:
+	bash scripts/model.sh
 
 clean:
 	rm -rf build

@@ -16,8 +16,6 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
 
 COPIED = ("rtl", "dv", "scripts", "sw")
 MAX_JOBS = 2
@@ -31,7 +29,7 @@ TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under 
 # Units
 # =============================================================================
 
-UNITS = {
+LBIST_UNITS = {
     "mlb_wsp":  ("rtl/mlb_wsp.sv",),
     "mlb_wbr":  ("rtl/mlb_wbr.sv", "rtl/mlb_wbr_cell.sv"),
     "mlb_prpg": ("rtl/mlb_prpg.sv",),
@@ -43,7 +41,7 @@ UNITS = {
 }
 
 # runner and build a new row starts with, its test is named by hand
-DEFAULT_BENCH = {
+LBIST_BENCH = {
     "mlb_wsp":  ("dv/unit/wsp/run_wsp.py", "par"),
     "mlb_wbr":  ("dv/unit/wsp/run_wsp.py", "par"),
     "mlb_prpg": ("dv/tests/run_tests.py", "default"),
@@ -63,7 +61,7 @@ DEFAULT_BENCH = {
 # one of the value-carrying signals below (patterns, signatures, masks, seeds,
 # register contents, read data, shift data).
 
-DATA_SIGNALS = {
+LBIST_DATA_SIGNALS = {
     "rtl/mlb_wsp.sv": {"wir", "racc_status", "racc_shift", "racc.write", "racc.addr", "racc.wdata", "wso",
                        "wby", "wrap.wbr_si"},
     "rtl/mlb_wbr.sv": {"cell_cfi", "cell_si", "serial_in", "cell_forced_value", "core_func_in", "soc_func_out",
@@ -84,6 +82,51 @@ DATA_SIGNALS = {
     "rtl/mlb_regs_racc.sv": {"racc.rdata", "racc.error"},
     "rtl/mlb_edt.sv": set(),
 }
+
+# =============================================================================
+# Scan network node
+# =============================================================================
+
+SN_UNITS = {
+    "mlb_sn_bridge":    ("rtl/mlb_sn_bridge.sv",),
+    "mlb_sn_link":      ("rtl/mlb_sn_link.sv",),
+    "mlb_sn_regs":      ("rtl/mlb_sn_regs.sv",),
+    "mlb_sn_scan":      ("rtl/mlb_sn_scan.sv",),
+    "mlb_sn_occ":       ("rtl/mlb_sn_occ.sv",),
+    "mlb_mbist_seq":    ("rtl/mlb_mbist_seq.sv",),
+    "mlb_mbist_collar": ("rtl/mlb_mbist_collar.sv",),
+    "mlb_mbist_bira":   ("rtl/mlb_mbist_bira.sv",),
+    "mlb_mbist_repair": ("rtl/mlb_mbist_repair.sv",),
+}
+
+SN_BENCH = {
+    "mlb_sn_bridge":    ("dv/sn/unit/bridge/run_bridge.py", "default"),
+    "mlb_sn_link":      ("dv/sn/tests/run_sn_tests.py", "default"),
+    "mlb_sn_regs":      ("dv/sn/tests/run_sn_tests.py", "default"),
+    "mlb_sn_scan":      ("dv/sn/tests/run_sn_tests.py", "default"),
+    "mlb_sn_occ":       ("dv/sn/tests/run_sn_tests.py", "default"),
+    "mlb_mbist_seq":    ("dv/sn/unit/mbist/run_mbist.py", "lat1"),
+    "mlb_mbist_collar": ("dv/sn/unit/mbist/run_mbist.py", "lat1"),
+    "mlb_mbist_bira":   ("dv/sn/unit/bira/run_bira.py", "default"),
+    "mlb_mbist_repair": ("dv/sn/unit/bira/run_bira.py", "default"),
+}
+
+SN_DATA_SIGNALS = {}
+
+BLOCKS = {
+    "lbist": ("mutants.tsv", "mutants", LBIST_UNITS, LBIST_BENCH, LBIST_DATA_SIGNALS),
+    "sn":    ("sn_mutants.tsv", "mutants_sn", SN_UNITS, SN_BENCH, SN_DATA_SIGNALS),
+}
+
+
+def select_block(name):
+    global TABLE, WORK, UNITS, DEFAULT_BENCH, DATA_SIGNALS
+    table, work, UNITS, DEFAULT_BENCH, DATA_SIGNALS = BLOCKS[name]
+    TABLE = ROOT / "dv" / "mutants" / table
+    WORK = ROOT / "build" / work
+
+
+select_block("lbist")
 
 SKIPPED_START = re.compile(
     r"^(module|endmodule|import|parameter|localparam|typedef|input|output|inout|logic|wire|reg|bit|int|"
@@ -465,7 +508,7 @@ def test_command(runner, build, tests, tree):
     env["PATH"] = str(Path(sys.executable).parent) + os.pathsep + env.get("PATH", "")
     env["TMPDIR"] = "/tmp"
     script = str(tree / runner)
-    if Path(runner).name == "run_tests.py":
+    if Path(runner).name in ("run_tests.py", "run_sn_tests.py"):
         command = [sys.executable, script, "--config", build]
         for test in tests:
             command += ["--test", test]
@@ -620,11 +663,12 @@ def run(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw and run RTL mutants")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="lbist", help="block whose table is used")
     commands = parser.add_subparsers(dest="command", required=True)
 
     draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
     draw_parser.add_argument("--count", type=int, required=True, help="number of rows to draw")
-    draw_parser.add_argument("--units", nargs="+", required=True, choices=sorted(UNITS), help="units to draw from")
+    draw_parser.add_argument("--units", nargs="+", required=True, help="units to draw from")
     draw_parser.add_argument("--add", action="store_true", help="add rows for units not yet in the table")
 
     run_parser = commands.add_parser("run", help="run every selected row against its test")
@@ -633,6 +677,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants run at once, at most 2")
 
     args = parser.parse_args()
+    select_block(args.block)
     if args.command == "draw":
         draw(args)
         return 0

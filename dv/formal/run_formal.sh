@@ -1,17 +1,36 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_formal.sh : run every SymbiYosys job and tabulate results
+# run_formal.sh : run every SymbiYosys job of a block and tabulate results
 # ============================================================================
 set -u
 
 script_dir=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 repo_dir=$(cd "${script_dir}/../.." && pwd)
-work_root="${repo_dir}/build/formal"
+block=${1:-lbist}
 job_timeout=${FORMAL_TIMEOUT:-240}
+
+# The LBIST's jobs name their files from dv/formal, the node's from the
+# repository root.
+case ${block} in
+  lbist)
+    work_root="${repo_dir}/build/formal"
+    run_dir="${script_dir}"
+    sby_glob="mlb_*.sby"
+    ;;
+  sn)
+    work_root="${repo_dir}/build/formal_sn"
+    run_dir="${repo_dir}"
+    sby_glob="dv/sn/formal/mlb_*.sby"
+    ;;
+  *)
+    echo "unknown block ${block} (lbist or sn)" >&2
+    exit 1
+    ;;
+esac
 
 export TMPDIR=/tmp
 mkdir -p "${work_root}"
-cd "${script_dir}"
+cd "${run_dir}"
 
 # ----------------------------------------------------------------------------
 # Option lookup in the task's resolved configuration
@@ -26,8 +45,8 @@ section_lines() {
 rows=()
 failures=0
 
-for sby_file in mlb_*.sby; do
-  stem=${sby_file%.sby}
+for sby_file in ${sby_glob}; do
+  stem=$(basename "${sby_file}" .sby)
   for task in $(sby --dumptasks "${sby_file}"); do
     job="${stem#mlb_}_${task}"
     work_dir="${work_root}/${job}"
@@ -69,11 +88,11 @@ done
 # Results table
 # ----------------------------------------------------------------------------
 echo
-printf '%-16s %-14s %-6s %-10s %s\n' "job" "engine" "mode" "depth" "result"
-printf '%-16s %-14s %-6s %-10s %s\n' "----------------" "--------------" "------" "----------" "------"
+printf '%-18s %-14s %-6s %-10s %s\n' "job" "engine" "mode" "depth" "result"
+printf '%-18s %-14s %-6s %-10s %s\n' "------------------" "--------------" "------" "----------" "------"
 for row in "${rows[@]}"; do
   IFS='|' read -r job engine mode depth result <<<"${row}"
-  printf '%-16s %-14s %-6s %-10s %s\n' "${job}" "${engine}" "${mode}" "${depth}" "${result}"
+  printf '%-18s %-14s %-6s %-10s %s\n' "${job}" "${engine}" "${mode}" "${depth}" "${result}"
 done
 
 if [[ ${failures} -ne 0 ]]; then
