@@ -224,7 +224,11 @@ shifts nothing, counts nothing and flags nothing. Words after a packet's
 last word and before the next start of packet are forwarded unchanged and
 ignored. Nothing takes effect in a node before the last word of its packet
 has arrived, so a packet cut anywhere, by a reset upstream or by a bridge
-overflow, commits nothing.
+overflow, commits nothing in the nodes after the cut. The nodes before the
+cut have already acted on it: a WRITE is committed there and a SCAN packet
+has shifted their cores. A tester that reads a short packet at the tail
+must therefore treat the chain's state as unknown, read back the registers
+it wrote and restart a scan load.
 
 A valid word sampled at edge c leaves on ``sn_out_*`` just after edge c,
 so the next node samples it at edge c + 1. It leaves with ``sn_out_sop``
@@ -592,7 +596,7 @@ word, the first word of the slice being payload word SLICE_OFFSET div W,
 and its packet completes. A SCAN packet that passes while the host is
 disabled is ignored and passes unchanged. A SCAN packet that completes
 while the host is enabled but was not yet ready in the cycle of its slice's
-first word, during the entry, is an overrun (section 8.6), because its core
+first word, during the entry, is an overrun (section 8.5), because its core
 would lag the stream by one shift. The tester must therefore read
 STATUS.SCAN_READY from every node before it starts a stream.
 
@@ -862,4 +866,120 @@ covering set exists, the memory is UNREPAIRABLE.
 Input bridge
 ============
 
-The bridge section is completed with the bridge.
+With IN_ASYNC = 1 the input ports are sampled at the rising edge of
+``sn_in_clk`` and the words cross into clk through an eight-word dual-clock
+FIFO. Only valid words are written, so idle words take no space. The write
+and read pointers are Gray coded and each crosses through a two-flop
+synchronizer.
+
+Latency and rate
+----------------
+
+A word that is sampled into an empty FIFO reaches the link after the third
+clk edge that follows its sampling edge and leaves on ``sn_out`` one clk
+cycle later. The bridge passes one word per clk cycle while it holds words.
+A synchronizer that resolves late adds one cycle of its own clock to every
+figure in this section.
+
+Consecutive valid words must be at least one clk period apart. A stream
+with ``sn_in_clk`` at or below the clk frequency always keeps this rule,
+also with a valid word in every cycle, and with a faster ``sn_in_clk`` the
+tester inserts idle words. A stream that keeps the rule never overflows.
+Because the crossing can shift a word by one clk cycle, an idle gap can
+shrink by one cycle behind the bridge, so a stream for nodes behind a
+bridge keeps the scan spacing rule of section 8.5 with one more cycle.
+
+Overflow
+--------
+
+A word that meets a full FIFO is dropped together with every later word of
+its packet. The words of the packet that were written before it are passed
+on, so the nodes downstream see a short packet and drop it. The next start
+of packet that is written carries the overflow marker, and the node sets
+STATUS.OVERFLOW when it reads that word. A start of packet that meets a
+full FIFO is dropped with its packet, and the marker waits for the next
+one. An overflow is therefore reported only when a later packet passes.
+
+Resets
+------
+
+A reset of either side empties both halves of the bridge. The side in
+reset asks the other through a handshake, and each pointer is cleared only
+while the other side is held, so that no synchronizer sees it jump. Packets
+in flight in the bridge are lost, and after the handshake the input takes
+words again from the next start of packet. The table gives the effect of
+each reset alone.
+
+=====================  =====================================================
+Event                  Effect
+=====================  =====================================================
+sn_in_rst_n falls      The reset takes effect two ``sn_in_clk`` edges after
+                       the first edge that samples it low. Words sampled
+                       from then on are dropped. The clk side may pass on
+                       words written earlier for three more clk cycles and
+                       then stops, and the remaining words are lost. The
+                       clk side of the node keeps its state.
+sn_in_rst_n rises      The input takes words again at most 8 ``sn_in_clk``
+                       cycles plus 6 clk cycles after the first
+                       ``sn_in_clk`` edge that samples it high.
+rst_n falls            The bridge stops passing words when the node enters
+                       reset. Words in the FIFO and words that reach the
+                       input while the node is in reset are never forwarded.
+rst_n rises            The input takes words again at most 7 ``sn_in_clk``
+                       cycles plus 2 clk cycles after the node leaves reset.
+=====================  =====================================================
+
+A reset shorter than the other side's synchronizer is stretched by the
+handshake, so a pulse of one cycle still empties the FIFO and the bounds
+above still hold. A packet that starts before the input takes words again
+is dropped whole or carried whole, never in part and never twice, and a
+packet that starts in the first cycle after a reset may be dropped.
+The first packet that starts after the bound is carried. The clk side sees
+at most one short packet per reset. A pending overflow marker, or a marked
+start of packet that the reset flushes from the FIFO, is lost, and that
+overflow is not reported.
+
+Integration rule
+----------------
+
+A reset of either side must not start while the handshake of an earlier
+reset is still running, unless the reset of the other side is still
+asserted. The handshake ends at most 8 ``sn_in_clk`` cycles plus 9 clk
+cycles after ``sn_in_rst_n`` rises, and at most 7 ``sn_in_clk`` cycles plus
+5 clk cycles after the node leaves reset. Overlapping resets, as at
+power-up, may be released in either order. A reset that breaks this rule
+can make the write side answer a hold that the clk side has already
+dropped, and a pointer can then clear while the other side reads it.
+
+Protocol model
+==============
+
+The packet protocol was model-checked with Murphi before the link and the
+bridge were written (``make model``). The model holds a tester, node A, the
+bridge, node B and a sink, with packets of every type, broadcast, READ to a
+missing node, short packets from an upstream reset and from an overflow at
+every word position, a reset of each side of the bridge alone and two
+resets in one run. Every synchronizer is a sampler with unbounded delay. It
+checks that packets leave in order with nothing added, duplicated or
+replayed, that a write commits once and only from a complete packet, that
+every complete READ to an existing node gets exactly one response, and that
+framing recovers at the next start of packet. A planted commit on the last
+data word and a planted read-pointer clear by rst_n are both caught.
+
+The model is cut to keep each run under five minutes: bus width 16 only
+(the two-word header of width 8 is not modelled), PACKET_WORDS of 2, a FIFO
+of two words and two packets per run. Register values, REFUSED and CAPTURE
+are not modelled, and both scan hosts are always enabled. The run with all
+packet types detects deadlock as a stuck state instead of checking
+liveness.
+
+The model found two cases that the design settles as stated above. A reset
+inside the handshake of an earlier reset could make the bridge answer a
+stale hold, which the integration rule of section 11.4 excludes. A packet
+cut at a bridge has already acted in the nodes before it, which section 5.1
+tells the tester to handle. Its writer also settled these points: after its
+reset a node and the bridge drop words until the next start of packet, the
+words of a packet written before an overflow are passed on, a start of
+packet that meets a full FIFO moves the marker to the next one, a reset
+discards a pending marker, and nodes skip a reserved packet until the next
+start of packet.
