@@ -60,8 +60,8 @@ printed. Annotated sources are written to ``build/coverage/annotated``.
 Results
 =======
 
-The table gives the figures of a clean run on two cores, which took 6
-minutes 8 seconds including every build.
+The table gives the figures that ``make coverage`` measured on the
+release RTL.
 
 ====================  ==============  =======  ==============  ========
 File                  Lines           Line     Branches        Branch
@@ -69,40 +69,36 @@ File                  Lines           Line     Branches        Branch
 mlb_clock_gate.sv       3 / 3         100 %      2 / 2         100 %
 mlb_cmp.sv              8 / 8         100 %      0 / 0         n/a
 mlb_edt.sv             13 / 13        100 %      0 / 0         n/a
-mlb_occ.sv             66 / 66        100 %     18 / 18        100 %
+mlb_occ.sv             70 / 70        100 %     19 / 19        100 %
 mlb_prpg.sv             7 / 7         100 %      2 / 2         100 %
 mlb_regs.sv           101 / 101       100 %     36 / 36        100 %
-mlb_regs_racc.sv       21 / 21        100 %     20 / 20        100 %
+mlb_regs_racc.sv       22 / 22        100 %     21 / 21        100 %
 mlb_reset_sync.sv       3 / 3         100 %      0 / 0         n/a
-mlb_seq.sv            193 / 193       100 %    106 / 106       100 %
+mlb_seq.sv            195 / 195       100 %    107 / 107       100 %
 mlb_sig_ring.sv         2 / 2         100 %      0 / 0         n/a
 mlb_sync.sv             7 / 7         100 %      2 / 2         100 %
 mlb_top.sv              1 / 1         100 %      2 / 2         100 %
-mlb_wbr.sv              7 / 7         100 %      4 / 4         100 %
+mlb_wbr.sv              2 / 2         100 %      2 / 2         100 %
 mlb_wbr_cell.sv         5 / 5         100 %      2 / 2         100 %
 mlb_wsp.sv             87 / 87        100 %     24 / 24        100 %
-Total                 524 / 524       100 %    218 / 218       100 %
+Total                 526 / 526       100 %    219 / 219       100 %
 ====================  ==============  =======  ==============  ========
 
 Exclusions
 ==========
 
-Exclusions are kept in ``dv/code_coverage/exclusions.txt`` as a file and line
-followed by the reason. Every one is the default arm of a ``unique case``
-on a state register that is loaded only from its own next-state logic, so
-the arm cannot be reached. It stays in the RTL to give synthesis a defined
-recovery state.
+Exclusions would be kept in ``dv/code_coverage/exclusions.txt`` as a file
+and line followed by the reason, and none is needed. The default arms of
+the three ``unique case`` statements on state registers (``seq_state_e``,
+12 of 16 encodings, ``occ_state_e`` and ``racc_state_e``, 6 of 8 each)
+were excluded while the tests started from zero. Every simulation now
+starts from a random state, so a state register can power up with an
+unused encoding, and the arm is taken in the cycles before the
+synchronized reset arrives. The arm stays in the RTL to give synthesis and
+such a power-up a defined recovery state.
 
-======================  =============  ==========================
-Line                    State type     Encodings used
-======================  =============  ==========================
-mlb_seq.sv:228          seq_state_e    12 of 16
-mlb_occ.sv:137          occ_state_e    6 of 8
-mlb_regs_racc.sv:59     racc_state_e   6 of 8
-======================  =============  ==========================
-
-Line numbers must be updated when the RTL above them moves. A stale entry
-fails the run rather than excluding some other line.
+Line numbers of an entry must be updated when the RTL above them moves. A
+stale entry fails the run rather than excluding some other line.
 
 Cover points
 ============

@@ -86,3 +86,22 @@ S6    After a zero-seed error ARM stayed set, so     medium    ARMED clears when
       SEED could never be corrected, and an old                and ARM is refused while idle.
       ARM leaked into the next run.
 ====  =============================================  ========  ==================================================  ==============================================
+
+Release findings
+================
+
+The cases below were found by the release runs, not by a review. The
+layout run found L1. The top-level tests from random initial state found
+no design fault. They showed only that the checkers must wait for the
+resets, as described in the verification plan (section 1).
+
+====  =============================================  ========  ==================================================  ==============================================
+Case  Failing case                                   Severity  Fix                                                 Covered by
+====  =============================================  ========  ==================================================  ==============================================
+L1    The WBR update gate ran on inverted WRCK.      high      The update gate runs on WRCK, and the update        make pnr slew, capacitance and fanout checks,
+      Clock-tree synthesis does not buffer through             latches open in the high phase after the UpdateWR   test_wbr_serial and test_wbr_parallel (unit),
+      an inverter, so the gate drove 64 latches                edge, so the tree builder buffers the strobe as     assertion mlb_wbr_update_closed_low, formal
+      directly, with 65 max-slew violations (about             it does the shift clock. The update-pending flop    wbr_prove
+      650 ps against 320 ps).                                  and the inverter are gone.
+====  =============================================  ========  ==================================================  ==============================================
+

@@ -128,7 +128,7 @@ Stuck-at faults detected   9,989 of 10,006
 Transition coverage        96.94 %          70 %
 Transition faults detected 9,700 of 10,006
 Aliased sampled faults     0 of 2,000       0
-Run time                   4 min 41 s
+Run time                   5 min 7 s
 =========================  ===============  ========
 
 No weighted setting was run, because weight 0 meets both targets with a

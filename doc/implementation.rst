@@ -98,6 +98,19 @@ both         WPI, WPO (boundary register on WRCK, tester channels on clk),
              (functional path on clk, capture and update on WRCK)
 ===========  ==================================================================
 
+Electrical limits
+-----------------
+
+The slew and capacitance limits are those of the ASAP7 libraries, a
+maximum transition of 320 ps on every pin and a maximum capacitance on
+each output pin that depends on the cell. The libraries give no fanout
+limit, so ``set_max_fanout 32`` sets one for the whole design. The flow
+buffers signal nets and clock trees to all three limits, and
+``make pnr`` checks them after routing (section 6.2).
+
+Unconstrained endpoints
+-----------------------
+
 ``check_setup`` reports one port without an output delay, ``core_clk``,
 because it carries the generated clock. The report script fails on any
 other unconstrained endpoint.
@@ -118,9 +131,9 @@ removes them at floorplan before timing repair.
 =====================  ==========  =======  ==========  ==========  =======
 Build                  Flat cells  Buffers  Flat um2    Hier cells  Limit
 =====================  ==========  =======  ==========  ==========  =======
-EDT_EN = 0, 32 chains  3,353       420      589.5       3,697       5,000
-EDT_EN = 0, 64 chains  3,774       394      651.6       4,487       5,000
-defaults, 32 chains    3,396       400      597.1       3,743       none
+EDT_EN = 0, 32 chains  3,303       337      586.7       3,775       5,000
+EDT_EN = 0, 64 chains  3,825       492      661.6       4,459       5,000
+defaults, 32 chains    3,421       414      601.0       3,740       none
 =====================  ==========  =======  ==========  ==========  =======
 
 Both EDT_EN = 0 builds meet the limit of 5,000 cells in both counts.
@@ -138,21 +151,21 @@ sequential columns are for 32 chains without mlb_edt.
 Unit        32 ch    um2     64 ch    um2     defaults   um2     Flops  Latches  ICG
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 mlb_wsp     271      51.2    271      51.2    271        51.2    95     0        2
-mlb_prpg    541      64.5    836      96.7    417        53.2    32     0        1
+mlb_prpg    541      64.6    836      96.7    417        53.2    32     0        1
 mlb_cmp     274      43.7    471      69.7    302        43.6    64     0        2
 mlb_occ     99       13.3    99       13.3    97         13.2    13     0        1
-mlb_seq     1,313    290.8   1,310    291.1   1,320      290.7   602    0        1
-mlb_regs    1,196    159.6   1,497    198.5   1,265      167.4   174    0        0
-mlb_edt     absent           absent           54         8.5
+mlb_seq     1,374    292.8   1,370    292.2   1,306      289.4   601    0        1
+mlb_regs    1,213    166.7   1,409    189.4   1,266      170.2   174    0        0
+mlb_edt     absent           absent           64         10.5
 top level   3        0.8     3        0.8     17         2.0     2      0        0
-controller  3,697    623.8   4,487    721.3   3,743      629.9
-mlb_wbr     461      71.1    461      71.1    461        71.1    65     64       2
+controller  3,775    633.1   4,459    713.3   3,740      633.3
+mlb_wbr     458      70.6    458      70.6    458        70.6    64     64       2
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 
 Flops map to ``DFFHQx4_ASAP7_75t_R``, the one ASAP7 flop with a true
 output, so a stored bit costs one cell and 0.36 um2. An enable is built
 from a mux or from one of the clock gates. The signature ring in mlb_seq
-accounts for 512 of its 602 flops. Per-unit counts can move by about 120
+accounts for 512 of its 601 flops. Per-unit counts can move by about 120
 cells between builds as ABC restructures the logic (mlb_prpg is an
 example), so the flat totals above are the reference.
 
@@ -161,17 +174,17 @@ Boundary cell
 
 One boundary cell was measured in the hierarchical build ``hier_noedt32``,
 where every ``mlb_wbr_cell`` is kept as a module. The shared controls are
-the two clock gates, the update-strobe flop and the parallel-port heads and
-tails, paid once per chain. The last row spreads the flat ``mlb_wbr`` of
-``flat_noedt32`` over its 64 cells.
+the two clock gates and the parallel-port heads and tails, paid once per
+chain. The last row spreads the flat ``mlb_wbr`` of ``flat_noedt32`` over
+its 64 cells.
 
 ====================================  =====  =======
 Item                                  Cells  um2
 ====================================  =====  =======
 input cell (g_cell 0 to 31)           6      1.01
 output cell (g_cell 32 to 63)         6      0.99
-shared controls, once per chain       77     7.22
-flat mlb_wbr divided by 64            8.11   1.18
+shared controls, once per chain       74     6.72
+flat mlb_wbr divided by 64            8.06   1.17
 ====================================  =====  =======
 
 A cell contains one ``DFFHQx4_ASAP7_75t_R`` shift stage, one
@@ -195,42 +208,49 @@ given at BC with ideal clocks and is not a sign-off figure.
 ============  =======  =========  =======  ==========  ==============  =====  ====
 Build         clk      clk reg    WRCK     WRCK reg    WRSTN recovery  TNS    Hold
 ============  =======  =========  =======  ==========  ==============  =====  ====
-flat_noedt32  803.7    2,454.3    3,823.6  9,898.1     13,994.4        0.0    36.7
-flat_noedt64  788.8    2,492.7    3,823.6  9,898.1     13,992.3        0.0    36.7
-flat_default  804.8    2,491.3    3,823.6  9,898.1     13,992.3        0.0    36.7
+flat_noedt32  826.2    2,473.7    0.0      0.0         13,993.6        0.0    36.7
+flat_noedt64  802.2    2,477.8    0.0      0.0         13,993.6        0.0    36.7
+flat_default  807.8    2,444.0    0.0      0.0         13,993.6        0.0    36.7
 ============  =======  =========  =======  ==========  ==============  =====  ====
 
-All slacks are in ps. No path violates setup or hold in any build.
+All slacks are in ps. No path violates setup or hold in any build. The
+WRCK figures are time borrowing, not a lack of margin. The worst WRCK path
+runs from a shift stage to the update latch of the same cell, and that
+latch opens at the WRCK edge that launches the shift stage. The path
+therefore borrows about 100 ps of the 10 ns high phase and is reported with
+slack zero. An update never meets a shift or capture at one edge, so the
+borrow has no functional effect. After layout the slack of flops and ports
+is given apart from the latches (section 6.2).
 
 Worst paths
 -----------
 
 The worst paths of ``flat_noedt32`` are listed below. The other builds show
-paths of the same kind within 40 ps.
+paths of the same kind within 30 ps.
 
 =====  ==========================  ==========================  =====  ========  =======
 Clock  Startpoint                  Endpoint                    Cells  Arrival   Slack
 =====  ==========================  ==========================  =====  ========  =======
-clk    PSEL (input)                PRDATA[10] (output)         10     1,383.8   803.7
-clk    u_occ.count[0]              u_seq.pattern_left[13]      13     663.0     2,454.3
-WRCK   u_wbr g_cell[17] update_q   core_func_in[17] (output)   5      10,176.4  3,823.6
-WRCK   u_wbr g_cell[15] so         u_wbr g_cell[15] update_q   1      101.9     9,898.1
+clk    PENABLE (input)             PRDATA[14] (output)         9      1,361.3   826.2
+clk    u_regs seed[2]              u_seq.pattern_left[7]       12     643.8     2,473.7
+WRCK   u_wbr g_cell[15] so         u_wbr g_cell[15] update_q   1      101.9     0.0
 =====  ==========================  ==========================  =====  ========  =======
 
 The clk path that limits the block is the APB read. PRDATA is a
 combinational function of PSEL, PENABLE and PADDR through the register
 decode and the AND-OR read mux of mlb_regs, and it takes about 450 ps
 inside the block. With the 30% input and output budgets it leaves 800 ps.
-The longest path between flops is the pattern counter decrement in
-mlb_seq, at about one fifth of the period. On WRCK the update latches open
-in the low phase, so paths from them start at the falling edge.
+The longest path between flops ends at the pattern counter in mlb_seq, at
+about one fifth of the period. On WRCK the update latches open in the high
+phase after the update edge, and their outputs reach core_func_in and
+soc_func_out well within the WRCK period.
 
 Not covered
 ===========
 
 Placement, clock tree synthesis and routing are not run by ``make synth``.
-Hold with propagated clocks, slew and capacitance limits, and timing with
-extracted parasitics belong to ``make pnr``.
+Hold with propagated clocks, the slew, capacitance and fanout limits, and
+timing with extracted parasitics belong to ``make pnr``.
 
 Layout
 ======
@@ -264,40 +284,67 @@ Sign-off checks
 ---------------
 
 The sign-off script loads ``6_final.odb`` with the parasitics that OpenRCX
-extracted into ``6_final.spef``, propagates all clocks and checks setup and
-hold at both corners (WC: SS, 0.63 V, 100 C and BC: FF, 0.77 V, 25 C). A
-signal net counts as routed when it has at least two pins and a routed
-wire. The router DRC count is the number of entries in
-``5_route_drc.rpt`` after the last detailed-routing iteration. The results
-of ``make pnr`` are given in the table.
+extracted into ``6_final.spef``, propagates all clocks and checks setup,
+hold and the electrical limits at both corners (WC: SS, 0.63 V, 100 C and
+BC: FF, 0.77 V, 25 C). A signal net counts as routed when it has at least
+two pins and a routed wire. The router DRC count is the number of entries
+in ``5_route_drc.rpt`` after the last detailed-routing iteration. The
+results of ``make pnr`` are given in the table.
 
-===========================  =========  =========  ======
-Check                        Result     Limit      Status
-===========================  =========  =========  ======
-signal nets routed           all        all        pass
-router DRC violations        0          0          pass
-worst setup slack, WC        496.8 ps   0 ps       pass
-worst hold slack, WC         24.4 ps    0 ps       pass
-worst setup slack, BC        914.7 ps   0 ps       pass
-worst hold slack, BC         5.9 ps     0 ps       pass
-clk period                   3,125 ps   3,125 ps   pass
-WRCK period                  20,000 ps  20,000 ps  pass
-unconstrained endpoints      none       none       pass
-===========================  =========  =========  ======
+==============================  =========  =========  ======
+Check                           Result     Limit      Status
+==============================  =========  =========  ======
+signal nets routed              all        all        pass
+router DRC violations           0          0          pass
+worst setup slack, WC           0.0 ps     0 ps       pass
+worst hold slack, WC            20.2 ps    0 ps       pass
+worst setup slack, BC           0.0 ps     0 ps       pass
+worst hold slack, BC            5.5 ps     0 ps       pass
+max-slew violations, WC         0          0          pass
+max-capacitance violations, WC  0          0          pass
+max-fanout violations, WC       0          0          pass
+max-slew violations, BC         0          0          pass
+max-capacitance violations, BC  0          0          pass
+max-fanout violations, BC       0          0          pass
+clk period                      3,125 ps   3,125 ps   pass
+WRCK period                     20,000 ps  20,000 ps  pass
+unconstrained endpoints         none       none       pass
+==============================  =========  =========  ======
+
+The setup figures of zero are the time borrowing of the boundary update
+latches (section 4.1). The script therefore also reports the setup slack
+at flops and output ports alone and the largest borrow, as listed below.
+They need no check of their own, because the overall slack above covers
+every endpoint, and a borrow past the latch's closing edge also makes it
+negative.
+
+=========================================  =========  =========
+Figure                                     WC         BC
+=========================================  =========  =========
+worst setup slack, flops and output ports  376.2 ps   854.8 ps
+largest latch time borrow                  118.6 ps   54.0 ps
+borrow allowed by the WRCK high phase      10,015 ps  10,000 ps
+worst slew, limit 320 ps                   210.4 ps   119.3 ps
+worst capacitance, pin limit 23.0 fF       6.9 fF     6.9 fF
+largest fanout, limit 32                   32         32
+=========================================  =========  =========
 
 Total negative slack is zero for setup and hold at both corners. As after
 synthesis, ``core_clk`` is the only endpoint without a delay, because it
 carries the generated clock, and the check ignores it. The clock periods
 are read back from the final constraints, so a relaxed clock fails the
-run.
+run. Each electrical check reads the worst pin of its report at each
+corner and then the list of violators. A section that is missing, such as
+the fanout section when no fanout limit is set, or a row that does not
+parse fails the run.
 
-The worst setup path is the APB read from PSEL to PRDATA through the
-register decode of mlb_regs, as after synthesis. The tightest hold path at
-BC runs on WRCK from the wrapper select flop in mlb_wsp to the shift stage
-of a boundary cell, whose clock arrives about 87 ps later behind the WBR
-clock gate. The resizer repairs hold against global-route parasitics, so
+The worst setup path at flops and ports is the APB read from PSEL to
+PRDATA through the register decode of mlb_regs, as after synthesis. The
+tightest hold path at BC runs from the core clock gate's enable flop in
+mlb_occ to the enable pin of the gate, whose clock arrives about 86 ps
+later at the end of the clk tree.
+The resizer repairs hold against global-route parasitics, so
 ``syn/config.mk`` gives it a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
-Without that margin the extracted result was 0.3 ps short at BC.
 
 Cells and area
 --------------
@@ -309,19 +356,20 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          3,780            4,682
-utilization                    44.8 %           50.6 %
-cell area                                       749.1 um2
-core                                            38.6 x 38.3 um
-wire length                                     16,401 um
+cells                          3,813            4,400
+utilization                    44.9 %           49.3 %
+cell area                                       730.6 um2
+core                                            38.7 x 38.3 um
+wire length                                     16,493 um
 =============================  ===============  ===============
 
 The placed count is the synthesized netlist plus the flow's input and
-output buffers. Routing adds 902 cells, most of them hold buffers and
-clock-tree cells. Hold buffers
-are needed mainly on input paths, whose minimum input delay (62.5 ps on
-clk) is below the clock insertion delay at BC (120 ps to 150 ps), and on
-paths into gated clock branches, which are later than the ungated ones.
+output buffers and the buffers of the fanout and slew repair. Routing adds
+587 cells, 410 of them hold buffers and 92 clock-tree buffers and balancing
+loads. Hold buffers are needed mainly on input paths, whose minimum input
+delay (62.5 ps on clk) is below the clock insertion delay at BC (about
+120 ps), and on paths into gated clock branches, which are later than the
+ungated ones.
 
 Gate-level simulation
 ---------------------
@@ -357,15 +405,9 @@ known.
 Open items
 ----------
 
-The WBR update strobe is gated from inverted WRCK (``u_wbr.u_update_gate``).
-TritonCTS does not trace the clock through the inverter, so the gate output
-drives all 64 update latches without buffers. Its slew is about 650 ps at WC
-against a limit of 320 ps, which the flow reports as 65 max-slew
-violations. ``make pnr`` does not check slew. Timing still closes with 3.2 ns of margin on
-WRCK, but the slew is outside the library tables. The routed netlist
-(``6_final.v``) passes the reset test and the run verdict in zero-delay
-simulation, but the scan monitor sees every core clock pulse one cycle
-early. The likely cause is that the clock buffers add events without delay,
-so the core clock gate samples its enable after the enable flop has
-switched. Static timing shows this path met (8.5 ps at BC), so the routed
-netlist needs an SDF-annotated simulation and is not part of ``make pnr``.
+The routed netlist (``6_final.v``) is not simulated by ``make pnr``. Its
+clock trees hold buffers that a zero-delay simulation passes without
+delay, so a gated clock can change in the same step as the flops that
+drive its enable, where static timing relies on the insertion delay. The
+routed netlist needs an SDF-annotated simulation, which the flow does not
+provide.

@@ -207,9 +207,10 @@ then output cells 0 to NUM_FUNC_OUT-1 to WSO. Shift moves each cell's value
 one cell towards WSO. Capture loads every cell from its functional input
 (CFI): input cells capture ``soc_func_in`` and output cells capture
 ``core_func_out``. Update copies each shift-stage value into its update
-stage in the low phase of WRCK that follows the UpdateWR edge. The update
-stage holds during shift and capture. Capture and shift never act together in the
-WBR, because capture takes precedence.
+stage in the high phase of WRCK that follows the UpdateWR edge, so an
+EXTEST output changes after that rising edge and is stable by the falling
+edge. The update stage holds during shift and capture. Capture and shift
+never act together in the WBR, because capture takes precedence.
 
 In the parallel configuration the serial order is cut into 8 segments of
 (NUM_FUNC_IN + NUM_FUNC_OUT)/8 cells. Segment k takes WPI[k] at its head and
@@ -287,7 +288,7 @@ is refused while the controller is not idle.
 ======  ===============  =======  ============  ======  ==============================
 Offset  Name             Access   Reset         Config  Contents
 ======  ===============  =======  ============  ======  ==============================
-0x00    ID               RO       0x4D4C4201    no      block identifier and version
+0x00    ID               RO       0x4D4C4210    no      block identifier and release
 0x04    CONFIG           RO       build         no      build parameters
 0x08    CTRL             RW       0             yes     run options
 0x0C    CMD              WO       0             no      START, ABORT, ARM
@@ -323,6 +324,9 @@ The fields of the registers with more than one field are given below.
 ===========  =======  =========================================================
 Register     Bits     Field
 ===========  =======  =========================================================
+ID           31:8     block code, 0x4D4C42 ("MLB")
+ID           7:4      MAJOR, release major number
+ID           3:0      MINOR, release minor number
 CONFIG       6:0      NUM_CHAINS
 CONFIG       18:8     MAX_CHAIN_LENGTH
 CONFIG       24       PAR_PORT_EN
@@ -352,6 +356,11 @@ WEIGHT       2g+1:2g  weight code of chain group g (chains c with c mod 8 = g)
 FAIL_INFO    15:0     FAIL_MAP, bit k set when window k mismatched
 FAIL_INFO    19:16    FIRST_FAIL, lowest set bit of FAIL_MAP, zero if none
 ===========  =======  =========================================================
+
+The release of the block is MAJOR.MINOR, so release 1.0 reads 0x10 in
+ID[7:0]. Software identifies the block by the block code and reads the
+release from MAJOR and MINOR (``MLB_ID_MAJOR_MASK`` and
+``MLB_ID_MINOR_MASK`` in ``sw/mlb_regs.h``).
 
 ``irq`` is high while (STATUS.DONE and IRQ_EN.DONE) or (STATUS.RELOADED and
 IRQ_EN.RELOADED).

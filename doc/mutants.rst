@@ -93,8 +93,10 @@ Results
 =======
 
 The results of the first draw (rows 1 to 30) and of the later draw for
-mlb_edt (rows 31 and 32) are given below. The top-level tests were
-available for the pattern generator and compactor rows.
+mlb_edt (rows 31 and 32) are given below. They were measured by
+``make mutants`` on the release RTL, with every simulation starting from a
+random initial state. The top-level tests were available for the pattern
+generator and compactor rows.
 
 ===  ========  =======  ================  ==========================  ==============
 Id   Unit      Class    Operator          Test                        Result
@@ -138,6 +140,9 @@ which cannot be reached from reset because every transition names a legal
 state. A miter of the original and the changed ``mlb_occ``, started from
 reset, proves all outputs and the core clock enable equal with ``abc pdr``.
 The same miter fails on the fault of row 9, so it can see a difference.
+From a random initial state the arm can also be taken before the first
+reset, where the fault can raise core_scan_en until the reset sets it
+low. The datasheet specifies no output before the first reset.
 
 Rows 14 and 16 survived their first tests. Row 14 lets an ABORT in any
 state write the aborted code at once, which shows only as STATUS.CODE

@@ -37,6 +37,21 @@ delays, and a cycle watchdog. Expected values come from the model, never
 from the design. Every test has a fixed seed, and the bound assertion
 checkers of ``rtl/sva`` are compiled in with ``--assert``.
 
+Every Verilator build, top-level and unit, starts from a random initial
+state. It is compiled with ``--x-assign unique`` and ``--x-initial unique``
+and run with ``+verilator+rand+reset+2``, so each flop and latch takes its
+own value at time zero. The random seed (``+verilator+seed``) of a
+top-level run is the fixed seed of its test, a CRC-32 of the configuration
+and test names, and each unit bench has one fixed seed. The harness keeps
+the bound checkers off until four clk edges after rst_n is first seen low,
+when the synchronized reset has been applied, and then discards the
+assertion attempts begun before that. The WRCK-domain checkers also wait
+for two WRCK edges, because WRCK may first run long after power-up. A run
+in which rst_n is not low within the first 32 clk edges stops with an
+error. The environment raises and drops WRSTN before the clocks start,
+because the asynchronous clear of the WIR and mode flops acts only on an
+edge in simulation.
+
 Configurations
 ==============
 
@@ -166,7 +181,7 @@ transparent_default       with no EXTEST or isolating bypass active and
 transparent_preload,      the same for WS_PRELOAD and WS_REG_ACCESS
 transparent_reg_access
 update_holds_inward,      under EXTEST an output driven from the update
-update_holds_outward      stage changes only in the WRCK low phase after a
+update_holds_outward      stage changes only in the WRCK high phase after a
                           WBR update edge
 outward_from_update       under outward EXTEST soc_func_out equals the
                           output cells' update stage
@@ -175,7 +190,10 @@ outward_blocks_core       under outward EXTEST soc_func_out does not follow
 ========================  ===================================================
 
 Each proved property is also written as concurrent SVA in the bound
-checkers and runs in every Verilator simulation.
+checkers and runs in every Verilator simulation. transparent_in_reset
+appears there as two assertions, mlb_wsp_mode_clear_in_reset (WRSTN low
+clears every mode select) and mlb_wbr_transparent_rise (no mode select
+gives a transparent path), because mlb_wbr has no WRSTN input.
 
 Mutation testing
 ================

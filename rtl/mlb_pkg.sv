@@ -103,7 +103,11 @@ package mlb_pkg;
   localparam logic [ADDR_WIDTH-1:0] REG_FAIL_INFO       = 8'h40;
   localparam logic [ADDR_WIDTH-1:0] REG_MISR            = 8'h44;
 
-  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4D4C_4201;
+  // ID: block code "MLB" above the release, major and minor
+  localparam logic [23:0] ID_BLOCK = 24'h4D4C42;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [DATA_WIDTH-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // CTRL fields
   localparam int unsigned CTRL_RELOAD_BIT = 0;

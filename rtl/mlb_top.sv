@@ -118,7 +118,6 @@ module mlb_top
     .PAR_PORT_EN (PAR_PORT_EN)
   ) u_wbr (
     .wrck         (WRCK),
-    .wrstn        (WRSTN),
     .wrap         (wrap_if),
     .wpi          (WPI),
     .wpo          (wbr_wpo),

@@ -12,7 +12,6 @@ module mlb_wbr
   parameter bit                             PAR_PORT_EN  = 1'b1
 ) (
   input  logic                              wrck,
-  input  logic                              wrstn,
          mlb_wrap_if.wbr                    wrap,
   input  logic           [   PAR_WIDTH-1:0] wpi,
   output logic           [   PAR_WIDTH-1:0] wpo,
@@ -64,25 +63,18 @@ module mlb_wbr
     .clk_o   (shift_clk)
   );
 
-  // Update strobe. The gate runs on inverted WRCK, so the update latches are
-  // open only in the low phase after the UpdateWR edge.
-  logic update_pending;
-  logic wrck_n;
+  // Update strobe. The gate runs on WRCK, not on inverted WRCK, because
+  // clock-tree synthesis does not buffer through an inverter. The latches
+  // are open in the WRCK high phase after the UpdateWR edge, where the shift
+  // stage is stable because capture and shift take precedence over update.
+  logic update_enable;
   logic update_open;
 
-  always_ff @(posedge wrck) begin
-    if (!wrstn) begin
-      update_pending <= 1'b0;
-    end else begin
-      update_pending <= wrap.wbr_update & par_allowed;
-    end
-  end
-
-  assign wrck_n = ~wrck;
+  assign update_enable = wrap.wbr_update & par_allowed;
 
   mlb_clock_gate u_update_gate (
-    .clk_i   (wrck_n),
-    .enable_i(update_pending),
+    .clk_i   (wrck),
+    .enable_i(update_enable),
     .clk_o   (update_open)
   );
 

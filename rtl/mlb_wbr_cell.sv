@@ -25,7 +25,7 @@ module mlb_wbr_cell (
     so <= (capture & cfi) | (shift & si);
   end
 
-  // Update stage is an intended latch, open only in the WRCK low phase
+  // Update stage is an intended latch, open only in the WRCK high phase
   // after an update edge while the shift stage is stable. Verilator reports
   // NOLATCH for it when the cell sits behind the shared clock gates.
   /* verilator lint_off NOLATCH */

@@ -128,13 +128,38 @@ foreach corner {WC BC} {
   puts "### tns_$corner [format %.1f [total_negative_slack -corner $corner -max]]"
   puts "### ths_$corner [format %.1f [total_negative_slack -corner $corner -min]]"
 }
+# Setup at flops and ports alone, because a boundary update latch that
+# opens at the launching edge reports slack zero while it borrows time.
+set flop_ends [concat [all_registers -edge_triggered -data_pins] [all_outputs]]
+set latch_ends [all_registers -level_sensitive -data_pins]
+foreach corner {WC BC} {
+  set worst 1e30
+  foreach path [find_timing_paths -corner $corner -path_delay max -to $flop_ends \
+    -group_path_count 1] {
+    set worst [expr { min($worst, [get_property $path slack]) }]
+  }
+  puts "### setup_flops_$corner [format %.1f $worst]"
+  puts "### borrow_begin $corner"
+  report_checks -corner $corner -path_delay max -to $latch_ends -group_path_count 1 -digits 1
+  puts "### borrow_end $corner"
+}
 puts "### unconstrained_begin"
 check_setup -verbose -unconstrained_endpoints
 puts "### unconstrained_end"
 
 report_checks -corner WC -path_delay max -group_path_count 1 -digits 1
 report_checks -corner BC -path_delay min -group_path_count 1 -digits 1
-report_check_types -max_slew -max_capacitance -violators
+
+# electrical limits, the worst pin and then every violator of each
+foreach corner {WC BC} {
+  puts "### electrical_begin $corner"
+  report_check_types -corner $corner -max_slew -max_capacitance -max_fanout
+  puts "### electrical_end $corner"
+  puts "### violators_begin $corner"
+  report_check_types -corner $corner -max_slew -max_capacitance -max_fanout -violators \
+    -max_count 1000000
+  puts "### violators_end $corner"
+}
 EOF
 
 stage_report() {
@@ -171,6 +196,59 @@ def values(path):
 place = values(work / "signoff_place.log")
 final = values(work / "signoff_final.log")
 text = (work / "signoff_final.log").read_text()
+LIMIT_HEADERS = {"slew": "max slew", "capacitance": "max capacitance", "fanout": "max fanout"}
+LIMIT_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)?\s*\((MET|VIOLATED)\)$")
+
+
+def section(begin, end):
+    if begin not in text or end not in text:
+        return None
+    return text.split(begin, 1)[1].split(end, 1)[0]
+
+
+def limit_rows(report, header):
+    """Rows of one check table (pin, limit, value, state), or None if a row does not parse."""
+    lines = report.splitlines()
+    rows = []
+    for index, line in enumerate(lines):
+        if line.strip() != header:
+            continue
+        body = lines[index + 1:]
+        while body and not body[0].strip():
+            body = body[1:]
+        if len(body) < 2 or not body[0].startswith("Pin") or not set(body[1].strip()) <= {"-"}:
+            return None
+        for row in body[2:]:
+            if not row.strip():
+                break
+            match = LIMIT_ROW.match(row.strip())
+            if not match:
+                return None
+            rows.append((match.group(1), float(match.group(2)), float(match.group(3)), match.group(5)))
+    return rows
+
+
+def electrical(corner):
+    """Worst row and violator count of each limit at one corner, None where a section is unparsed."""
+    worst_block = section(f"### electrical_begin {corner}", f"### electrical_end {corner}")
+    violator_block = section(f"### violators_begin {corner}", f"### violators_end {corner}")
+    found = {}
+    for check, header in LIMIT_HEADERS.items():
+        if worst_block is None or violator_block is None:
+            found[check] = None
+            continue
+        worst = limit_rows(worst_block, header)
+        violators = limit_rows(violator_block, header)
+        if worst is None or len(worst) != 1 or violators is None:
+            found[check] = None
+            continue
+        count = sum(1 for row in violators if row[3] == "VIOLATED")
+        if count != len(violators) or (worst[0][3] == "VIOLATED") != (count > 0):
+            found[check] = None
+            continue
+        found[check] = (worst[0], count)
+    return found
+
 unconstrained = []
 if "unconstrained_begin" in text:
     block = text.split("### unconstrained_begin", 1)[1].split("### unconstrained_end", 1)[0]
@@ -208,6 +286,14 @@ for clock, period in (("clk", 3125.0), ("WRCK", 20000.0)):
     value = number(f"period_{clock}")
     check(f"{clock} period (ps)", "-" if value is None else f"{value:.0f}", f"{period:.0f}", value == period)
 check("unconstrained endpoints", " ".join(unconstrained) or "none", "core_clk only", not unconstrained)
+limits = {corner: electrical(corner) for corner in ("WC", "BC")}
+for corner, found in limits.items():
+    for check_name, result in found.items():
+        label = f"max {check_name} violations {corner}"
+        if result is None:
+            check(label, "unparsed", "0", False)
+        else:
+            check(label, f"{result[1]}", "0", result[1] == 0)
 
 info = [
     ("cells after placement", place.get("cells", "-")),
@@ -220,6 +306,19 @@ info = [
     ("TNS setup WC / BC (ps)", f"{final.get('tns_WC', '-')} / {final.get('tns_BC', '-')}"),
     ("TNS hold WC / BC (ps)", f"{final.get('ths_WC', '-')} / {final.get('ths_BC', '-')}"),
 ]
+for corner in ("WC", "BC"):
+    info.append((f"worst setup slack {corner}, flops and ports (ps)", final.get(f"setup_flops_{corner}", "-")))
+    borrow = section(f"### borrow_begin {corner}", f"### borrow_end {corner}") or ""
+    actual = re.search(r"actual time borrow\s+(-?[\d.]+)", borrow)
+    most = re.search(r"max time borrow\s+(-?[\d.]+)", borrow)
+    value = f"{actual.group(1)} of {most.group(1)}" if actual and most else "-"
+    info.append((f"latch time borrow {corner} (ps)", value))
+units = {"slew": "ps", "capacitance": "fF", "fanout": "pins"}
+for corner, found in limits.items():
+    for check_name, result in found.items():
+        if result is not None:
+            pin, limit, value, _ = result[0]
+            info.append((f"worst {check_name} {corner} ({units[check_name]})", f"{value:g} of {limit:g}"))
 
 width = max(len(r[0]) for r in rows + info)
 print(f"{'Check':{width}}  {'Value':>12}  {'Limit':>13}  Result")

@@ -35,7 +35,7 @@
  * Reset and constant values
  * ============================================================================
  */
-#define MLB_ID_VALUE                    0x4D4C4201
+#define MLB_ID_VALUE                    0x4D4C4210
 #define MLB_WINDOW_COUNT_RESET          1
 #define MLB_WINDOW_PATTERNS_RESET       1
 #define MLB_SE_SETTLE_RESET             2
@@ -48,6 +48,15 @@
  * Fields
  * ============================================================================
  */
+
+/* ID, block code "MLB" and the release as major.minor (0x10 is 1.0) */
+#define MLB_ID_BLOCK_SHIFT                 8
+#define MLB_ID_BLOCK_MASK                  0xFFFFFF00
+#define MLB_ID_BLOCK                       0x4D4C42
+#define MLB_ID_MAJOR_SHIFT                 4
+#define MLB_ID_MAJOR_MASK                  0x000000F0
+#define MLB_ID_MINOR_SHIFT                 0
+#define MLB_ID_MINOR_MASK                  0x0000000F
 
 /* CONFIG */
 #define MLB_CONFIG_NUM_CHAINS_SHIFT        0

@@ -21,10 +21,14 @@ create_generated_clock -name core_clk -source [get_ports clk] -divide_by 1 \
 set_clock_groups -asynchronous -group {clk core_clk} -group {WRCK}
 
 # =============================================================================
-# Port environment
+# Port environment and electrical limits
 # =============================================================================
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2.0 [all_outputs]
+
+# The ASAP7 libraries give slew and capacitance limits but no fanout limit.
+# This one holds for clock and signal nets alike, and layout buffers to it.
+set_max_fanout 32 [current_design]
 
 # =============================================================================
 # Port budgets

@@ -71,7 +71,6 @@ module mlb_wbr_formal
     .PAR_PORT_EN (PAR_PORT_EN)
   ) u_wbr (
     .wrck         (wrck),
-    .wrstn        (wrstn),
     .wrap         (wrap_if),
     .wpi          (wpi),
     .wpo          (wpo),
@@ -112,12 +111,12 @@ module mlb_wbr_formal
     end
   end
 
-  // update stage may load only in the low phase after an update edge
+  // update stage may load only in the high phase after an update edge
   always_ff @(posedge wrck) begin
     update_armed <= wrstn && wbr_update;
   end
 
-  assign update_window = update_armed && !wrck;
+  assign update_window = update_armed && wrck;
 
   // covers count an instruction as clean once it was shifted in after a
   // reset or capture

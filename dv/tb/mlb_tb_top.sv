@@ -89,6 +89,41 @@ module mlb_tb_top
   localparam logic [NUM_FUNC_OUT-1:0] SAFE_OUT = SAFE_PATTERN[NUM_FUNC_OUT-1:0];
 
   // ==========================================================================
+  // Checker start
+  // ==========================================================================
+  // Flops and latches start from random values, so the bound checkers stay
+  // off until the clk-domain reset has passed its two-flop synchronizer and
+  // been applied. Attempts begun before then are killed, because their past
+  // values are random. A run whose rst_n is not low early enough stops.
+`ifdef VERILATOR
+  localparam int unsigned CHECK_START_EDGES = 4;
+  localparam int unsigned RESET_WAIT_EDGES = 32;
+
+  int unsigned clk_edges = 0;
+  int unsigned reset_edges = 0;
+
+  initial begin
+    $assertkill;
+  end
+
+  always @(posedge clk) begin
+    if (clk_edges < RESET_WAIT_EDGES) begin
+      clk_edges <= clk_edges + 1;
+    end
+    if (clk_edges == RESET_WAIT_EDGES - 1 && reset_edges == 0) begin
+      $fatal(1, "checkers not started, rst_n was not low in the first clk edges");
+    end
+    if (reset_edges < CHECK_START_EDGES && (reset_edges != 0 || rst_n === 1'b0)) begin
+      reset_edges <= reset_edges + 1;
+    end
+    if (reset_edges == CHECK_START_EDGES - 1) begin
+      $assertkill;
+      $asserton;
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Controller
   // ==========================================================================
   mlb_top #(

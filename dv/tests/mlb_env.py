@@ -109,7 +109,7 @@ ST_EXTEST_IN = 1 << 6
 ST_ISOLATE = 1 << 7
 IRQ_DONE = 1 << 0
 IRQ_RELOADED = 1 << 1
-ID_VALUE = 0x4D4C4201
+ID_VALUE = 0x4D4C4210
 
 CODE_NONE = 0
 CODE_PASS = 1
@@ -578,7 +578,12 @@ class MlbEnv:
     # ------------------------------------------------------------------------
     async def start(self, wrck=True, wrck_phase_ps=0, quiesce_delay=(3, 3), reset_delay=(3, 3)):
         dut = self.dut
+        # WRSTN rises and falls before the clocks start. Silicon clears the
+        # WIR and mode flops by level at power-up, but a simulator clears them
+        # only on an edge, and they start from random values.
         dut.rst_n.value = 0
+        dut.WRSTN.value = 1
+        await Timer(1, unit="ns")
         dut.WRSTN.value = 0
         dut.WPI.value = 0
         dut.soc_func_in.value = random.getrandbits(self.num_func_in)

@@ -121,14 +121,17 @@ HARNESS_PARAMETERS = ("NUM_CHAINS", "MAX_CHAIN_LENGTH", "CHAIN_LENGTH", "WIDTH",
 # Sources
 # =============================================================================
 
+def file_list(path):
+    lines = (line.split("//", 1)[0].strip() for line in path.read_text().splitlines())
+    return [ROOT / line for line in lines if line]
+
+
 def sources():
     rtl = ROOT / "rtl"
-    packages = [rtl / "mlb_pkg.sv", rtl / "mlb_taps_pkg.sv"]
-    interfaces = sorted(rtl.glob("mlb_*_if.sv"))
-    units = sorted(p for p in rtl.glob("mlb_*.sv") if p not in packages and p not in interfaces)
-    checkers = sorted((rtl / "sva").glob("*.sv"))
+    design = file_list(rtl / "mlb.f")
+    checkers = file_list(rtl / "mlb_sva.f")
     testbench = [ROOT / "dv" / "tb" / "mlb_tb_core.sv", ROOT / "dv" / "tb" / "mlb_tb_top.sv"]
-    return packages + interfaces + units + checkers + testbench
+    return design + checkers + testbench
 
 
 def elaborate(name):
@@ -157,7 +160,8 @@ def build(runner, name):
             log_file=BUILD / name / "build.log",
         )
         return
-    build_args = ["--assert"]
+    # Every flop and latch starts from its own random value, as in the unit benches
+    build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
     for warning in WAIVERS:
         build_args.append(f"-Wno-{warning}")
     runner.build(
@@ -179,6 +183,9 @@ def run_test(runner, name, test):
     results = test_dir / "results.xml"
     if results.exists():
         results.unlink()
+    plusargs = []
+    if SIMULATORS.get(name, "verilator") == "verilator":
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     started = time.monotonic()
     try:
         runner.test(
@@ -187,6 +194,7 @@ def run_test(runner, name, test):
             hdl_toplevel_lang="verilog",
             testcase=test,
             seed=seed,
+            plusargs=plusargs,
             build_dir=BUILD / name,
             test_dir=test_dir,
             results_xml=str(results),

@@ -8,7 +8,6 @@ module mlb_wbr_chk #(
   parameter logic        [NUM_FUNC_OUT-1:0] SAFE_OUT     = '0
 ) (
   input logic                                wrck,
-  input logic                                wrstn,
   input logic                                isolate,
   input logic                                safe,
   input logic                                extest_in,
@@ -26,8 +25,25 @@ module mlb_wbr_chk #(
 
   assign transparent = !isolate && !safe && !extest_in && !extest_out;
 
+  // WRCK may first run long after power-up. Properties that look at past
+  // values wait for two WRCK edges, because before them the sampled history
+  // is the random initial state. The count is simulation-only state.
+  int unsigned wrck_edges;
+
+  initial begin
+    wrck_edges = 0;
+  end
+
+  always @(posedge wrck) begin
+    if (wrck_edges < 2) begin
+      wrck_edges <= wrck_edges + 1;
+    end
+  end
+
   default clocking @(posedge wrck);
   endclocking
+
+  default disable iff (wrck_edges < 2);
 
   // ==========================================================================
   // Functional path
@@ -46,10 +62,6 @@ module mlb_wbr_chk #(
   mlb_wbr_outputs_safe :
   assert property (safe |-> soc_func_out == SAFE_OUT);
 
-  mlb_wbr_transparent_in_reset :
-  assert property (!wrstn && !isolate |->
-    core_func_in == soc_func_in && soc_func_out == core_func_out);
-
   mlb_wbr_extest_out_from_update_rise :
   assert property (extest_out && !isolate && !safe |->
     soc_func_out == update_q[NUM_FUNC_IN+NUM_FUNC_OUT-1:NUM_FUNC_IN]);
@@ -64,15 +76,25 @@ module mlb_wbr_chk #(
   mlb_wbr_update_holds :
   assert property (!wbr_update |=> $stable(update_q));
 
+  // update stage closed in the low phase
+  logic [NUM_FUNC_IN+NUM_FUNC_OUT-1:0] update_at_fall;
+
+  always_ff @(negedge wrck) begin
+    update_at_fall <= update_q;
+  end
+
+  mlb_wbr_update_closed_low :
+  assert property (##1 update_q == update_at_fall);
+
   mlb_wbr_extest_in_holds :
-  assert property (disable iff (!wrstn)
+  assert property (
     extest_in && !isolate && !safe && !wbr_update ##1 extest_in && !isolate && !safe
       |-> $stable(
       core_func_in
   ));
 
   mlb_wbr_extest_out_holds :
-  assert property (disable iff (!wrstn)
+  assert property (
     extest_out && !isolate && !safe && !wbr_update ##1 extest_out && !isolate && !safe
       |-> $stable(
       soc_func_out
@@ -86,7 +108,6 @@ bind mlb_wbr mlb_wbr_chk #(
   .SAFE_OUT    (SAFE_OUT)
 ) u_mlb_wbr_chk (
   .wrck         (wrck),
-  .wrstn        (wrstn),
   .isolate      (wrap.isolate),
   .safe         (wrap.safe),
   .extest_in    (wrap.extest_in),

@@ -44,10 +44,25 @@ module mlb_wsp_chk
     end
   end
 
+  // WRCK may first run long after power-up. Properties that look at past
+  // values wait for two WRCK edges, because before them the sampled history
+  // is the random initial state. The count is simulation-only state.
+  int unsigned wrck_edges;
+
+  initial begin
+    wrck_edges = 0;
+  end
+
+  always @(posedge wrck) begin
+    if (wrck_edges < 2) begin
+      wrck_edges <= wrck_edges + 1;
+    end
+  end
+
   default clocking @(posedge wrck);
   endclocking
 
-  default disable iff (!wrstn);
+  default disable iff (!wrstn || wrck_edges < 2);
 
   // ==========================================================================
   // Instruction
@@ -74,6 +89,10 @@ module mlb_wsp_chk
 
   mlb_wsp_safe_alone :
   assert property (safe |-> !wbr_select);
+
+  // WRSTN alone leaves the wrapper transparent
+  mlb_wsp_mode_clear_in_reset :
+  assert property (disable iff (1'b0) !wrstn |-> mode == '0);
 
   // ==========================================================================
   // Register-access request

@@ -54,6 +54,9 @@ BUILDS = {
 }
 
 
+SEED = 20312
+
+
 def run(name, parameters, testcase=None):
     build_dir = BUILD / name
     runner = get_runner("verilator")
@@ -61,7 +64,8 @@ def run(name, parameters, testcase=None):
         sources=[REPO / source for source in SOURCES],
         hdl_toplevel="tb_mlb_regs",
         parameters=parameters,
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                    "--x-initial", "unique"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -71,6 +75,8 @@ def run(name, parameters, testcase=None):
         build_dir=build_dir,
         test_dir=build_dir,
         testcase=testcase,
+        seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
         extra_env={f"MLB_{key}": str(value) for key, value in parameters.items()},
     )
     return get_results(Path(results))

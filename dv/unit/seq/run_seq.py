@@ -55,7 +55,8 @@ def run(name, parameters, testcase=None):
         sources=[REPO / source for source in SOURCES],
         hdl_toplevel="mlb_seq_tb",
         parameters=parameters,
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                    "--x-initial", "unique"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -66,6 +67,7 @@ def run(name, parameters, testcase=None):
         test_dir=build_dir,
         testcase=testcase,
         seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
         extra_env={f"MLB_{key}": str(value) for key, value in parameters.items()},
     )
     return get_results(Path(results))

@@ -98,7 +98,6 @@ module mlb_wsp_tb
     .PAR_PORT_EN (PAR_PORT_EN)
   ) u_wbr (
     .wrck         (wrck),
-    .wrstn        (wrstn),
     .wrap         (wrap_if),
     .wpi          (wpi),
     .wpo          (wpo),

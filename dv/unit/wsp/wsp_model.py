@@ -96,13 +96,11 @@ class Model:
         self.shift = [None] * cfg.num_cells
         self.update = [None] * cfg.num_cells
         self.racc = [None] * RACC_WIDTH
-        self.update_pending = False
 
     def async_reset(self):
         self.mode = decode(self.cfg, WS_BYPASS)
 
     def rise(self, wrstn, sel, shift, capture, update, wsi, wpi, cfi):
-        self.update_pending = False
         if not wrstn:
             self.async_reset()
             self.wir = bits_of(WS_BYPASS, WIR_WIDTH)
@@ -137,7 +135,8 @@ class Model:
             elif shift_op:
                 self.shift_wbr(wsi, wpi)
             elif update_op:
-                self.update_pending = True
+                # the update latches open in the high phase after this edge
+                self.update = list(self.shift)
             if mode["parallel"]:
                 self.wby = 0 if capture else wsi if shift_op else self.wby
         else:
@@ -156,11 +155,6 @@ class Model:
         for n in range(self.cfg.num_cells):
             shifted[n] = heads[n] if n in heads else self.shift[n - 1]
         self.shift = shifted
-
-    def fall(self):
-        if self.update_pending:
-            self.update = list(self.shift)
-            self.update_pending = False
 
     def wso(self, sel):
         if sel:
@@ -322,7 +316,6 @@ class Port:
 
         # falling edge
         dut.wrck.value = 0
-        self.model.fall()
         await Timer(1, unit="ps")
         return wso, wpo
 

@@ -96,29 +96,74 @@ make lint elab test coverage formal mutants
 
 Outside CI, `make synth`, `make faultcov` and `make pnr` measure area,
 timing, fault coverage and layout. `make pnr` lays out the whole default
-build from `syn/config.mk` and `syn/constraints.sdc`. At about 3,800 placed
-cells it is far below 40,000, so no block is reduced or split.
+build (`rtl/mlb.f`, all three options present, EDT_EN = 1) from
+`syn/config.mk` and `syn/constraints.sdc`. At about 3,800 placed cells it
+is far below 40,000, so no block is reduced or split. It fails unless
+every signal net is routed, the router reports no DRC violation, and the
+routed design with extracted parasitics shows, at both the slow (WC) and
+the fast (BC) corner, no negative setup or hold slack and no max-slew,
+max-capacitance or max-fanout violation. The slew and capacitance limits
+are those of the ASAP7 libraries, and the fanout limit of 32 is set in
+the constraints. A report section that is missing or cannot be read also
+fails it. The synthesized netlist is then simulated from unknown values in
+Icarus.
 
 ## Measured results
 
+Every figure below was measured on the release 1.0 RTL by the make target
+named in the last column.
+
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,353 cells | make synth |
-| Same at 64 chains | | 3,774 cells | make synth |
+| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,303 cells | make synth |
+| Same at 64 chains | | 3,825 cells | make synth |
 | Boundary cell | | 6 cells, 1.0 um2 | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +804 ps | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +802 ps (64 chains), +826 ps (32 chains) | make synth |
+| Top-level runs from random initial state | all pass | 77 of 77 | make test |
 | Pattern overhead beyond 4L | at most 8 cycles | S + 2 cycles, 3 to 8 for S = 1 to 6 | make test |
 | Stuck-at coverage, 1,024 patterns, testbench core | at least 90 % | 99.83 % | make faultcov |
 | Transition coverage, same run | at least 70 % | 96.94 % | make faultcov |
 | MISR aliasing among 2,000 sampled detected faults | none | none | make faultcov |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (524) | make coverage |
-| RTL branch coverage | at least 90 % | 100 % (218) | make coverage |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (526) | make coverage |
+| RTL branch coverage | at least 90 % | 100 % (219) | make coverage |
 | Test-plan cover points | all | 44 of 44 | make coverage |
 | Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 | make mutants |
-| Formal proofs (capture pulses, wrapper transparency) | all proved | 5 jobs pass, unbounded | make formal |
+| Formal proofs (capture pulses, wrapper transparency) | all proved | 3 unbounded proofs and 2 covers pass | make formal |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
-| Worst setup and hold slack, WC and BC corners, after routing | 0 or more | setup +497 / +915 ps, hold +24.4 / +5.9 ps | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 210 ps against 320 ps) | make pnr |
+| Worst setup slack at flops and ports, WC and BC, after routing | 0 or more | +376 / +855 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +20.2 / +5.5 ps | make pnr |
 | Synthesized netlist from X in Icarus, one top-level run | control outputs known, run passes | both pass | make pnr |
+
+Over all endpoints the setup slack after routing is 0.0 ps at both
+corners. That figure is the time borrowed by the boundary update latches
+(119 ps at WC of their 10 ns high phase), which open at the WRCK edge that
+launches the shift stage. The implementation datasheet gives the details.
+
+## Release 1.0
+
+Release 1.0 contains the LBIST controller `mlb_top` with every feature and
+build option listed above: the RTL and its bound checkers, the testbenches
+and model, the documents, the register header and the synthesis and layout
+setup. The ID register reads 0x4D4C4210. Bits 31:8 hold the block code
+0x4D4C42 ("MLB"), and bits 7:4 and 3:0 hold the major and minor release
+numbers, which software reads through `MLB_ID_MAJOR_MASK` and
+`MLB_ID_MINOR_MASK` in `sw/mlb_regs.h`. The interface datasheet (section
+6.2) defines the fields.
+
+The release differs from the earlier RTL, whose ID read 0x4D4C4201, as
+follows.
+
+- The boundary-register update gate runs on WRCK instead of inverted WRCK,
+  so clock-tree synthesis buffers the update strobe. The update latches
+  open in the WRCK high phase after the UpdateWR edge, so an EXTEST output
+  now changes after that rising edge rather than after the falling edge
+  that follows it.
+- The ID register carries the release.
+- Every Verilator simulation, unit and top-level, starts from a random
+  initial state seeded from the test's fixed seed.
+- `make pnr` also checks slew, capacitance and fanout at both corners, and
+  the constraints set a fanout limit of 32.
 
 ## Known issues
 
@@ -126,6 +171,5 @@ No test fails and no target is missed. The items below are open.
 
 | Item | Reason |
 |---|---|
-| 65 max-slew violations on the boundary-register update strobe after layout (about 650 ps against 320 ps) | The update clock gate is driven from inverted WRCK, and the clock-tree builder does not buffer through the inverter. Timing meets with 3.2 ns of margin. `make pnr` does not check slew. |
 | Routed netlist not simulated | The routed netlist needs an SDF-annotated simulation. `make pnr` simulates the synthesized netlist only. |
 | Four-state tests run after elaboration | Icarus 13 cannot read interface ports, so X behaviour is checked on the Yosys-elaborated netlist, not on the RTL text. |
