@@ -73,7 +73,8 @@ mutants: venv
 # Implementation
 # -----------------------------------------------------------------------------
 synth:
-	bash scripts/synth.sh
+	bash scripts/synth.sh lbist
+	bash scripts/synth.sh sn
 
 pnr: venv
 	bash scripts/pnr.sh

@@ -7,18 +7,42 @@ cd "$(dirname "$0")/.."
 
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
-work=${SYNTH_WORK:-$root/build/synth}
+block=${1:-lbist}
 export TMPDIR=/tmp
 
 # variant, file list, hierarchical, top-level parameters
-variants=(
-  "flat_noedt32  rtl/mlb_noedt.f  0  EDT_EN 0"
-  "hier_noedt32  rtl/mlb_noedt.f  1  EDT_EN 0"
-  "flat_noedt64  rtl/mlb_noedt.f  0  EDT_EN 0 NUM_CHAINS 64"
-  "hier_noedt64  rtl/mlb_noedt.f  1  EDT_EN 0 NUM_CHAINS 64"
-  "flat_default  rtl/mlb.f        0  EDT_EN 1"
-  "hier_default  rtl/mlb.f        1  EDT_EN 1"
-)
+case $block in
+  lbist)
+    config=syn/config.mk
+    work=${SYNTH_WORK:-$root/build/synth}
+    variants=(
+      "flat_noedt32  rtl/mlb_noedt.f  0  EDT_EN 0"
+      "hier_noedt32  rtl/mlb_noedt.f  1  EDT_EN 0"
+      "flat_noedt64  rtl/mlb_noedt.f  0  EDT_EN 0 NUM_CHAINS 64"
+      "hier_noedt64  rtl/mlb_noedt.f  1  EDT_EN 0 NUM_CHAINS 64"
+      "flat_default  rtl/mlb.f        0  EDT_EN 1"
+      "hier_default  rtl/mlb.f        1  EDT_EN 1"
+    )
+    ;;
+  sn)
+    config=syn/sn_config.mk
+    work=${SYNTH_WORK:-$root/build/synth_sn}
+    variants=(
+      "flat_default  rtl/mlb_sn.f  0"
+      "hier_default  rtl/mlb_sn.f  1"
+      "flat_ch32     rtl/mlb_sn.f  0  NUM_CHANNELS 32"
+      "hier_ch32     rtl/mlb_sn.f  1  NUM_CHANNELS 32"
+      "flat_bus32    rtl/mlb_sn.f  0  BUS_WIDTH 32"
+      "hier_bus32    rtl/mlb_sn.f  1  BUS_WIDTH 32"
+      "flat_async    rtl/mlb_sn.f  0  IN_ASYNC 1"
+      "hier_async    rtl/mlb_sn.f  1  IN_ASYNC 1"
+    )
+    ;;
+  *)
+    echo "usage: $0 [lbist|sn]" >&2
+    exit 2
+    ;;
+esac
 
 mkdir -p "$work"
 
@@ -26,7 +50,7 @@ flow() {
   local variant=$1
   shift
   make -f "$flow_home/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" \
+    DESIGN_CONFIG="$root/$config" \
     WORK_HOME="$work" \
     FLOW_VARIANT="$variant" \
     "$@"
@@ -66,13 +90,40 @@ puts "### setup check"
 check_setup -verbose
 EOF
 
+# The node also times its hierarchical builds, whose cell names give the
+# units on each path, and lists the failing paths in full.
+if [[ $block == sn ]]; then
+  cat >>"$sta_script" <<'EOF'
+
+puts "### worst input to register"
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -from [all_inputs] -to [all_registers -data_pins] -fields {net fanout} -digits 1
+
+puts "### worst register to output"
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_outputs] -fields {net fanout} -digits 1
+
+puts "### worst input to output"
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -from [all_inputs] -to [all_outputs] -fields {net fanout} -digits 1
+
+puts "### failing endpoints"
+puts [llength [find_timing_paths -corner WC -path_delay max -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1]]
+
+puts "### failing paths"
+report_checks -corner WC -path_delay max -slack_max 0 -group_path_count 20 \
+  -endpoint_path_count 1 -fields {net fanout} -digits 1
+EOF
+fi
+
 # =============================================================================
 # Synthesis and timing, one build at a time
 # =============================================================================
 for entry in "${variants[@]}"; do
   read -r variant file_list hierarchical params <<<"$entry"
   log=$work/$variant.log
-  echo "synth $variant ($params)"
+  echo "synth $variant (${params:-defaults})"
 
   flow "$variant" clean_synth >"$log" 2>&1
   if ! flow "$variant" \
@@ -84,7 +135,7 @@ for entry in "${variants[@]}"; do
     exit 1
   fi
 
-  if [[ $variant == flat_* ]]; then
+  if [[ $variant == flat_* || $block == sn ]]; then
     if ! flow "$variant" \
       MLB_FILE_LIST="$root/$file_list" \
       RUN_SCRIPT="$sta_script" \
@@ -99,4 +150,4 @@ done
 # =============================================================================
 # Tables
 # =============================================================================
-python3 scripts/synth_report.py --work "$work" | tee "$work/synth_report.txt"
+python3 scripts/synth_report.py --block "$block" --work "$work" | tee "$work/synth_report.txt"

@@ -24,18 +24,21 @@ TOP_ROW = "top level"
 UNIT_ORDER = list(UNITS.values())[:-1] + [TOP_ROW]
 
 MODULE_HEADER = re.compile(r"^=== (.+) ===$")
-CELL_TOTAL = re.compile(r"^\s+(\d+)\s+([\d.]+) cells$")
-CELL_TYPE = re.compile(r"^\s+(\d+)\s+([\d.]+)\s+(\w+_ASAP7_75t_\w+)$")
+NUMBER = r"[\d.]+(?:E[+-]?\d+)?"
+CELL_TOTAL = re.compile(rf"^\s+(\d+)\s+({NUMBER}) cells$")
+CELL_TYPE = re.compile(rf"^\s+(\d+)\s+({NUMBER})\s+(\w+_ASAP7_75t_\w+)$")
 
 
 # =============================================================================
 # Area
 # =============================================================================
-def read_stat(path):
+def read_stat(path, top="mlb_top"):
     """Local cell count, area and cell types of every module."""
     text = path.read_text()
     modules = {}
     current = None
+    totals = {}
+    type_areas = {}
     for line in text.splitlines():
         header = MODULE_HEADER.match(line)
         if header:
@@ -44,6 +47,7 @@ def read_stat(path):
                 break
             current = {"cells": 0, "area": 0.0, "types": {}}
             modules[name] = current
+            type_areas[name] = 0.0
             continue
         if current is None:
             continue
@@ -51,15 +55,24 @@ def read_stat(path):
         if total:
             current["cells"] = int(total.group(1))
             current["area"] = float(total.group(2))
+            totals[name] = total.group(2)
             continue
         kind = CELL_TYPE.match(line)
         if kind:
             current["types"][kind.group(3)] = int(kind.group(1))
+            type_areas[name] += float(kind.group(2))
     if not modules:
         sys.exit(f"no module statistics in {path}")
 
+    # Yosys prints an area of 1,000 um2 or more with three digits only
+    for name, stat in modules.items():
+        if stat["types"] and name not in totals:
+            sys.exit(f"module {name} in {path} has cells but no total")
+        if "E" in totals.get(name, ""):
+            stat["area"] = type_areas[name]
+
     # every module must be counted exactly once against the design total
-    hierarchy = re.search(r"=== design hierarchy ===.*?^\s+(\d+)\s+[\d.]+ mlb_top$",
+    hierarchy = re.search(rf"=== design hierarchy ===.*?^\s+(\d+)\s+{NUMBER} {top}$",
                           text, re.S | re.M)
     if hierarchy and int(hierarchy.group(1)) != sum(m["cells"] for m in modules.values()):
         sys.exit(f"module counts in {path} do not add up to the design total")
@@ -85,11 +98,11 @@ def sequential(types):
     return flops, latches, gates, buffers
 
 
-def unit_totals(modules):
+def unit_totals(modules, unit=unit_of):
     totals = {}
     for name, stat in modules.items():
         row = totals.setdefault(
-            unit_of(name),
+            unit(name),
             {"cells": 0, "area": 0.0, "flops": 0, "latches": 0, "icg": 0, "buffers": 0},
         )
         flops, latches, gates, buffers = sequential(stat["types"])
@@ -106,8 +119,8 @@ def controller(totals, key="cells"):
     return sum(r[key] for u, r in totals.items() if u != "mlb_wbr")
 
 
-def stat_path(work, variant):
-    path = work / "reports" / PLATFORM / NICKNAME / variant / "synth_stat.txt"
+def stat_path(work, variant, nickname=NICKNAME):
+    path = work / "reports" / PLATFORM / nickname / variant / "synth_stat.txt"
     if not path.exists():
         sys.exit(f"missing {path}, run scripts/synth.sh first")
     return path
@@ -151,6 +164,7 @@ def read_sta(path):
         "hold": float(re.search(r"worst slack min (-?[\d.]+)", summary).group(1)),
         "tns": float(re.search(r"tns max (-?[\d.]+)", summary).group(1)),
         "unconstrained": re.findall(r"^  (\S+)$", sections.get("setup check", ""), re.M),
+        "sections": sections,
     }
 
 
@@ -187,10 +201,13 @@ def area(value):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", type=Path, default=Path("build/synth"))
+    parser.add_argument("--block", choices=("lbist", "sn"), default="lbist")
+    parser.add_argument("--work", type=Path, default=None)
     parser.add_argument("--limit", type=int, default=5000)
     args = parser.parse_args()
-    work = args.work.resolve()
+    if args.block == "sn":
+        return sn_report((args.work or Path("build/synth_sn")).resolve(), args.limit)
+    work = (args.work or Path("build/synth")).resolve()
 
     hier = {v: unit_totals(read_stat(stat_path(work, f"hier_{v}")))
             for v in ("noedt32", "noedt64", "default")}
@@ -298,6 +315,207 @@ def main():
     print("Worst setup paths at WC, ps")
     print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Cells", "Arrival",
                  "Slack"], paths))
+
+    return 1 if failed else 0
+
+
+# =============================================================================
+# Scan network node
+# =============================================================================
+SN_TOP = "mlb_sn_top"
+SN_NICKNAME = "mlb_sn"
+SN_UNITS = {
+    "u_bridge": "mlb_sn_bridge",
+    "u_link": "mlb_sn_link",
+    "u_regs": "mlb_sn_regs",
+    "u_scan": "mlb_sn_scan",
+    "u_occ": "mlb_sn_occ",
+    "u_seq": "mlb_mbist_seq",
+    "u_collar": "mlb_mbist_collar",
+    "u_bira": "mlb_mbist_bira",
+    "u_repair": "mlb_mbist_repair",
+}
+SN_BUILDS = {
+    "default": "defaults",
+    "ch32": "NUM_CHANNELS = 32",
+    "bus32": "BUS_WIDTH = 32",
+    "async": "IN_ASYNC = 1",
+}
+
+# Area budget of the default build, cells
+SN_BUDGET = (
+    ("mlb_sn_regs", ("mlb_sn_regs",), 1000),
+    ("mlb_mbist_bira", ("mlb_mbist_bira",), 900),
+    ("mlb_mbist_seq", ("mlb_mbist_seq",), 600),
+    ("mlb_mbist_collar, two", ("mlb_mbist_collar",), 400),
+    ("mlb_sn_scan and mlb_sn_occ", ("mlb_sn_scan", "mlb_sn_occ"), 400),
+    ("mlb_sn_link", ("mlb_sn_link",), 250),
+    ("mlb_mbist_repair", ("mlb_mbist_repair",), 400),
+)
+SN_BUDGET_TOTAL = 3950
+
+SN_PATH_KINDS = (
+    ("worst register to register", "reg to reg"),
+    ("worst input to register", "in to reg"),
+    ("worst register to output", "reg to out"),
+    ("worst input to output", "in to out"),
+)
+PIN_LINE = re.compile(r"^\s+(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+ [v^] (\S+) \((\S+)\)$", re.M)
+
+
+def sn_unit_of(instance):
+    """Unit of a module or cell, from the first unit instance on its path."""
+    for part in instance_path(instance).split("."):
+        if part.startswith("u_"):
+            return SN_UNITS.get(part, TOP_ROW)
+    return TOP_ROW
+
+
+def sn_totals(work, variant):
+    modules = read_stat(stat_path(work, variant, SN_NICKNAME), SN_TOP)
+    return unit_totals(modules, sn_unit_of)
+
+
+def path_units(block):
+    """Units in the order a hierarchical path passes them."""
+    units = []
+    for pin, kind in PIN_LINE.findall(block):
+        if kind in ("in", "out"):
+            continue
+        unit = sn_unit_of(pin.split("/", 1)[0])
+        if not units or units[-1] != unit:
+            units.append(unit)
+    return units
+
+
+def path_blocks(text):
+    return ["Startpoint: " + block for block in text.split("Startpoint: ")[1:]]
+
+
+def sn_sta(work, variant):
+    path = work / f"{variant}.sta.log"
+    sta = read_sta(path)
+    sections = sta["sections"]
+    for needed in [t for t, _ in SN_PATH_KINDS] + ["failing endpoints", "failing paths"]:
+        if needed not in sections:
+            sys.exit(f"{path} has no '{needed}' section, timing did not finish")
+    sta["kinds"] = {}
+    for title, kind in SN_PATH_KINDS:
+        blocks = path_blocks(sections[title])
+        sta["kinds"][kind] = [dict(p, units=path_units(b))
+                              for p, b in zip(read_paths(sections[title]), blocks)]
+    sta["failing"] = path_blocks(sections["failing paths"])
+    sta["failing count"] = int(sections["failing endpoints"].split()[0])
+    return sta
+
+
+def sn_report(work, limit):
+    print("mlb_sn_top from rtl/mlb_sn.f, measured by make synth (scripts/synth.sh sn)")
+    print()
+    hier = {b: sn_totals(work, f"hier_{b}") for b in SN_BUILDS}
+    flat = {b: sn_totals(work, f"flat_{b}") for b in SN_BUILDS}
+    failed = False
+
+    # per unit against the budget
+    def cells(build, units):
+        found = [hier[build][u]["cells"] for u in units if u in hier[build]]
+        return sum(found) if found else "-"
+
+    rows = []
+    counted = set()
+    for label, units, budget in SN_BUDGET:
+        counted.update(units)
+        default = cells("default", units)
+        um2 = sum(hier["default"][u]["area"] for u in units if u in hier["default"])
+        flops = sum(hier["default"][u]["flops"] for u in units if u in hier["default"])
+        state = "over" if default == "-" or default > budget else "within"
+        rows.append([label, budget, default, area(um2), flops, state]
+                    + [cells(b, units) for b in list(SN_BUILDS)[1:]])
+    others = sorted(set().union(*hier.values()) - counted - {TOP_ROW}) + [TOP_ROW]
+    for unit in others:
+        stat = hier["default"].get(unit)
+        rows.append([unit, "-", stat["cells"] if stat else "-",
+                     area(stat["area"]) if stat else "-", stat["flops"] if stat else "-", "-"]
+                    + [cells(b, (unit,)) for b in list(SN_BUILDS)[1:]])
+    total = sum(r["cells"] for r in hier["default"].values())
+    rows.append(["node", SN_BUDGET_TOTAL, total,
+                 area(sum(r["area"] for r in hier["default"].values())),
+                 sum(r["flops"] for r in hier["default"].values()),
+                 "over" if total > SN_BUDGET_TOTAL else "within"]
+                + [sum(r["cells"] for r in hier[b].values()) for b in list(SN_BUILDS)[1:]])
+    print("Cells per unit against the area budget, hierarchical builds (hier_*)")
+    print(table(["Unit", "Budget", "Default", "um2", "Flops", "Check"]
+                + list(SN_BUILDS.values())[1:], rows))
+    print()
+
+    # totals
+    rows = []
+    for build, label in SN_BUILDS.items():
+        flat_cells = sum(r["cells"] for r in flat[build].values())
+        hier_cells = sum(r["cells"] for r in hier[build].values())
+        verdict = "-"
+        if build == "default":
+            verdict = "pass" if flat_cells < limit and hier_cells < limit else "FAIL"
+            failed |= verdict == "FAIL"
+        rows.append([f"flat_{build}, {label}", flat_cells,
+                     sum(r["buffers"] for r in flat[build].values()),
+                     area(sum(r["area"] for r in flat[build].values())), hier_cells,
+                     limit if build == "default" else "-", verdict])
+    print(f"Node total, flat (flat_*) and hierarchical (hier_*), limit {limit} for the default build")
+    print(table(["Build", "Flat cells", "Buffers", "Flat um2", "Hier cells", "Limit", "Target"],
+                rows))
+    print()
+
+    # timing
+    slacks = []
+    paths = []
+    units = []
+    failing = []
+    unconstrained = []
+    for build in SN_BUILDS:
+        for kind in ("flat", "hier"):
+            variant = f"{kind}_{build}"
+            sta = sn_sta(work, variant)
+            worst = {p["group"]: p["slack"] for p in sta["groups"]}
+            reg = {p["group"]: p["slack"] for p in sta["reg2reg"]}
+            slacks.append([variant, worst.get("clk", "-"), reg.get("clk", "-"),
+                           worst.get("sn_in_clk", "-"), reg.get("sn_in_clk", "-"),
+                           sta["setup"], sta["tns"], sta["failing count"], sta["hold"]])
+            for label, found in sta["kinds"].items():
+                for p in found:
+                    row = [variant, p["group"], label, p["start"], p["end"]]
+                    if kind == "flat":
+                        paths.append(row + [p["levels"], p["arrival"], p["slack"]])
+                    else:
+                        units.append(row + [", ".join(p["units"]), p["slack"]])
+            if kind == "flat" and sta["setup"] < 0:
+                failed = True
+            failing += [(variant, block) for block in sta["failing"]]
+            extra = sorted({u for u in sta["unconstrained"] if u != "core_clk"})
+            unconstrained.append([variant, " ".join(extra) or "none"])
+            failed |= bool(extra)
+    print("Worst slack after synthesis, ps (setup at WC, hold at BC with ideal clocks)")
+    print(table(["Build", "clk", "clk reg", "sn_in_clk", "sn_in_clk reg", "Setup", "TNS",
+                 "Failing", "Hold"], slacks))
+    print()
+    print("Worst setup paths at WC per kind, flat builds, ps")
+    print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Cells", "Arrival", "Slack"],
+                paths))
+    print()
+    print("Units on the worst setup paths, hierarchical builds, ps")
+    print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Units", "Slack"], units))
+    print()
+    print("Unconstrained endpoints and ports from check_setup, core_clk excepted")
+    print(table(["Build", "Unconstrained"], unconstrained))
+    print()
+    if failing:
+        print("Failing setup paths at WC, the worst 20 endpoints per clock of each build")
+        for variant, block in failing:
+            print()
+            print(f"{variant}:")
+            print(block.rstrip())
+    else:
+        print("No setup path fails at WC in any build.")
 
     return 1 if failed else 0
 

@@ -11,52 +11,18 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = mlb_top
 export DESIGN_NICKNAME = mlb
 
-# The file list is repository-relative. The ASAP7 clock gate replaces the
-# behavioral latch-and-AND wrapper, which the flow would build from a latch.
-MLB_FILE_LIST     ?= $(MLB_HOME)/rtl/mlb_noedt.f
-MLB_RTL_FILES     := $(shell grep -v '^\s*\(//\|#\|$$\)' $(MLB_FILE_LIST))
-export VERILOG_FILES = $(addprefix $(MLB_HOME)/,$(patsubst rtl/mlb_clock_gate.sv,syn/mlb_clock_gate_asap7.sv,$(MLB_RTL_FILES)))
-export SDC_FILE      = $(MLB_HOME)/syn/constraints.sdc
+MLB_FILE_LIST        ?= $(MLB_HOME)/rtl/mlb_noedt.f
+export SDC_FILE       = $(MLB_HOME)/syn/constraints.sdc
 
 export VERILOG_TOP_PARAMS ?= EDT_EN 0
+
+include $(MLB_HOME)/syn/flow.mk
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export NUM_CORES         := $(shell nproc)
-
 # Flat synthesis keeps only the boundary register apart, so the controller
-# total excludes it without losing cross-unit optimization. Hierarchical
-# synthesis keeps every module that maps to at least one gate and lets
-# constants cross the boundaries.
-export SYNTH_HIERARCHICAL ?= 0
-ifeq ($(SYNTH_HIERARCHICAL),1)
-export SYNTH_MINIMUM_KEEP_SIZE = 0
-export SYNTH_OPT_HIER          = 1
-else
-export SYNTH_KEEP_MODULES      = mlb_wbr$$mlb_top.u_wbr
+# total excludes it without losing cross-unit optimization.
+ifneq ($(SYNTH_HIERARCHICAL),1)
+export SYNTH_KEEP_MODULES = mlb_wbr$$mlb_top.u_wbr
 endif
-
-# -----------------------------------------------------------------------------
-# Corners and libraries
-# -----------------------------------------------------------------------------
-export CORNER         = WC
-export CORNERS        = WC BC
-export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export ADDER_MAP_FILE :=
-
-# -----------------------------------------------------------------------------
-# Floorplan and placement
-# -----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
-# Hold is repaired against estimated parasitics, so a few picoseconds of
-# margin keep the extracted result clear of zero at the fast corner.
-export HOLD_SLACK_MARGIN = 5
-export MACRO_PLACE_HALO  = 2 2
-export GDS_ALLOW_EMPTY   = fake.*
