@@ -344,7 +344,8 @@ tightest hold path at BC runs from the core clock gate's enable flop in
 mlb_occ to the enable pin of the gate, whose clock arrives about 86 ps
 later at the end of the clk tree.
 The resizer repairs hold against global-route parasitics, so
-``syn/flow.mk``, which ``syn/config.mk`` includes, gives it a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
+``syn/flow.mk``, which ``syn/config.mk`` includes, gives it a hold margin
+of 5 ps (``HOLD_SLACK_MARGIN``).
 
 Cells and area
 --------------
