@@ -12,7 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from mlb_core_model import CoreConfig, CoreModel  # noqa: E402
 
 __all__ = [
-    "ChainCore", "MacCore", "ModelUncertain", "SliceRecord", "SnChain", "SnNode", "SnParams",
+    "BridgeModel", "BridgePacket", "ChainCore", "EdgeTimes", "MacCore", "ModelUncertain", "SliceRecord", "SnChain",
+    "SnNode", "SnParams",
     "decode_header", "decode_status", "encode_header", "packet_length", "payload_bits", "payload_words",
     "read_packet", "scan_ctrl_word", "scan_packet", "slice_length", "split_word", "join_words", "write_packet",
 ]
@@ -892,3 +893,210 @@ def packet_items(words, gaps=None):
         items += [(0, 0, 0)] * gap
         items.append((1, int(index == 0), word))
     return items
+
+
+# =============================================================================
+# Input bridge
+# =============================================================================
+
+BRIDGE_DEPTH = 8
+
+# a word sampled into an empty FIFO leaves sn_out just after this clk edge
+BRIDGE_OUT_EDGES = 4
+
+# sn_in_rst_n takes effect this many sn_in_clk edges after it is sampled low
+IN_RESET_EDGES = 2
+
+# clk cycles in which the read side may still pass words after sn_in_rst_n
+IN_RESET_DRAIN = 3
+
+# (sn_in_clk cycles, clk cycles) until the input takes words again
+RESUME_AFTER_IN_RESET   = (8, 6)
+RESUME_AFTER_NODE_RESET = (7, 2)
+
+# (sn_in_clk cycles, clk cycles) until the reset handshake has ended
+HANDSHAKE_AFTER_IN_RESET   = (8, 9)
+HANDSHAKE_AFTER_NODE_RESET = (7, 5)
+
+# what the resets allow for one word of a packet, the lowest of them counting
+MUST  = 2
+MAY   = 1
+NEVER = 0
+
+
+@dataclass(frozen=True)
+class EdgeTimes:
+    """Rising edges of a free-running clock, in integer picoseconds."""
+    period: int
+    phase: int
+
+    def at_or_after(self, time):
+        return self.phase + -((self.phase - time) // self.period) * self.period
+
+    def after(self, time, count=1):
+        """The count-th edge strictly after time."""
+        return self.at_or_after(time + 1) + (count - 1) * self.period
+
+
+
+@dataclass
+class BridgePacket:
+    """Sampling times of one packet's words at the bridge input.
+
+    overflow, where an overflow may cut the packet, is the (first, last)
+    range of the number of its words that pass.
+    """
+    name: str
+    samples: list
+    words: list = field(default_factory=list)
+    overflow: tuple | None = None
+
+    @property
+    def start(self):
+        return self.samples[0]
+
+
+class BridgeModel:
+    """Timing and loss rules of the input bridge, seen at the node's ports.
+
+    A word's time is the sn_in_clk edge that samples it, and an output time
+    is the clk edge just after which the word is on sn_out. For a packet,
+    allowed() gives the counts of its first words that may leave the node,
+    since a reset or an overflow only ever cuts a packet's tail.
+    """
+
+    def __init__(self, clk: EdgeTimes, in_clk: EdgeTimes):
+        self.clk = clk
+        self.in_clk = in_clk
+        self.in_resets = []
+        self.node_resets = []
+
+    def cycles(self, pair):
+        in_cycles, clk_cycles = pair
+        return in_cycles * self.in_clk.period + clk_cycles * self.clk.period
+
+    # ------------------------------------------------------------------------
+    # Latency and rate
+    # ------------------------------------------------------------------------
+    def out_edge(self, sample):
+        return self.clk.after(sample, BRIDGE_OUT_EDGES)
+
+    def schedule(self, samples):
+        """Output edges of words written into an empty FIFO, one word per clk cycle at most."""
+        edges = []
+        for sample in samples:
+            edge = self.out_edge(sample)
+            if edges and edge < edges[-1] + self.clk.period:
+                edge = edges[-1] + self.clk.period
+            edges.append(edge)
+        return edges
+
+    def latency(self, sample):
+        """(earliest, latest) output edge of a word on its own.
+
+        A word taken while a reset handshake is still running may wait for
+        its end, and then crosses as if it were sampled there.
+        """
+        earliest = self.out_edge(sample)
+        latest = earliest
+        for reset in self.in_resets + self.node_resets:
+            if reset["start"] <= sample < reset["done"]:
+                latest = max(latest, self.clk.after(reset["done"], BRIDGE_OUT_EDGES))
+        return earliest, latest
+
+    def keeps_pacing(self, samples):
+        return all(later - earlier >= self.clk.period for earlier, later in zip(samples, samples[1:]))
+
+    def paced_step(self):
+        """sn_in_clk cycles between valid words at the pacing rule."""
+        return -(-self.clk.period // self.in_clk.period)
+
+    def certain_overflow(self, samples):
+        """First word of a burst into an empty FIFO that cannot find room, or None.
+
+        A slot is counted free from two clk edges before its word leaves
+        sn_out, which is as early as any read can free it, so a word that
+        meets eight held words here meets a full FIFO in every design.
+        """
+        edges = self.schedule(samples)
+        for index, sample in enumerate(samples):
+            held = sum(1 for edge in edges[:index] if edge - 2 * self.clk.period > sample)
+            if held >= BRIDGE_DEPTH:
+                return index
+        return None
+
+    # ------------------------------------------------------------------------
+    # Resets
+    # ------------------------------------------------------------------------
+    def in_reset(self, first_low, first_high):
+        """sn_in_rst_n sampled low first at first_low and high again first at first_high."""
+        effect = first_low + IN_RESET_EDGES * self.in_clk.period
+        # a word that reaches the link in the drain cycles leaves sn_out one edge later
+        self.in_resets.append(dict(start=first_low, effect=effect, rise=first_high,
+                                   resume=first_high + self.cycles(RESUME_AFTER_IN_RESET),
+                                   drain=self.clk.after(effect, IN_RESET_DRAIN + 1),
+                                   done=first_high + self.cycles(HANDSHAKE_AFTER_IN_RESET)))
+        return self.in_resets[-1]
+
+    def node_reset(self, first_low, first_high, rise=None):
+        """rst_n sampled low first at clk edge first_low and high again first at first_high.
+
+        rise is the time rst_n rose at the port, by default the earliest it
+        can be, one clk period before first_high.
+        """
+        enter = first_low + 2 * self.clk.period
+        leave = max(first_high + 2 * self.clk.period, enter + self.clk.period)
+        rise = first_high - self.clk.period if rise is None else rise
+        self.node_resets.append(dict(start=first_low, enter=enter, leave=leave, rise=rise,
+                                     resume=leave + self.cycles(RESUME_AFTER_NODE_RESET),
+                                     done=leave + self.cycles(HANDSHAKE_AFTER_NODE_RESET)))
+        return self.node_resets[-1]
+
+    def resume(self):
+        """Time from which every packet start is carried again."""
+        times = [r["resume"] for r in self.in_resets + self.node_resets]
+        return max(times) if times else None
+
+    def handshake_done(self):
+        times = [r["done"] for r in self.in_resets + self.node_resets]
+        return max(times) if times else None
+
+    def _word_rule(self, sample, start):
+        """What the resets that a packet started before allow for one of its words."""
+        rule = MUST
+        for reset in self.in_resets:
+            if start >= reset["effect"]:
+                continue
+            if sample >= reset["effect"] or self.out_edge(sample) > reset["drain"]:
+                rule = NEVER
+            elif self.out_edge(sample) > reset["effect"]:
+                rule = min(rule, MAY)
+        for reset in self.node_resets:
+            if start < reset["enter"] and self.out_edge(sample) >= reset["enter"]:
+                rule = NEVER
+        return rule
+
+    def allowed(self, packet: BridgePacket):
+        """Counts of the packet's first words that may leave the node.
+
+        A packet that started before a reset took effect may lose its tail,
+        and one that starts while a reset holds the input is lost. One that
+        starts after a reset ended and before the input takes words again
+        is carried whole or not at all.
+        """
+        length = len(packet.samples)
+        start = packet.start
+        rules = [self._word_rule(sample, start) for sample in packet.samples]
+        highest = next((k for k, rule in enumerate(rules) if rule == NEVER), length)
+        held = any(r["effect"] <= start < r["rise"] for r in self.in_resets) or any(
+            r["enter"] <= start < r["leave"] for r in self.node_resets)
+        waiting = any(r["rise"] <= start < r["resume"] for r in self.in_resets + self.node_resets)
+        if held:
+            return {0}
+        if waiting:
+            return {0, length} if highest == length else {0}
+        if packet.overflow is not None:
+            first, last = packet.overflow
+            return set(range(first, min(last, highest) + 1))
+        lowest = max((k + 1 for k, rule in enumerate(rules) if rule == MUST), default=0)
+        return set(range(lowest, highest + 1))

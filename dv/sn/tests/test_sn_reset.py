@@ -5,20 +5,28 @@
 import random
 
 import cocotb
+from cocotb.utils import get_sim_time
 
 import sn_model as sm
-from sn_env import NODE_IDS, SnNetwork
+from sn_env import CLK_PERIOD_PS, NODE_IDS, SnNetwork
 from sn_model import (
-    MODE_UNLOAD, REG_MARCH0, REG_SCAN_CTRL, REG_SCAN_PACKETS, REG_STATUS, STATUS_OVERFLOW, STATUS_TAKEN,
-    read_packet, scan_ctrl_word, write_packet,
+    MODE_UNLOAD, REG_MARCH0, REG_SCAN_CTRL, REG_SCAN_PACKETS, REG_STATUS, STATUS_OVERFLOW, STATUS_SCAN_READY,
+    BridgeModel, read_packet, scan_ctrl_word, write_packet,
+)
+from test_sn_bridge import (
+    FAST_IN, SLOW_IN, BridgeProbe, Packets, Plan, check_inputs, check_outputs, quiet_before, quiet_point, run_plan,
+    schedule_level, set_in_clock,
 )
 
 SN_CONFIGS = {
     "*": ["default", "w8", "w32"],
     "test_bridge_reset_alone": ["async"],
     "test_node_reset_with_bridge": ["async"],
-    "test_bridge_overflow": ["async"],
+    "test_overlapping_resets": ["async"],
+    "test_short_reset_pulses": ["async"],
 }
+
+MIDDLE, TAIL = NODE_IDS[1:]
 
 
 # =============================================================================
@@ -41,10 +49,6 @@ def marker_value(net, rng):
         value = rng.getrandbits(32)
         return value & ~(1 << 14) & ~(1 << 30)
     return scan_ctrl_word(0, MODE_UNLOAD, rng.randint(1, 6), rng.randint(4, 60), rng.randrange(32))
-
-
-async def registers_of(net, node_id):
-    return [await net.read_ok(node_id, reg) for reg in (marker_register(net), REG_SCAN_CTRL)]
 
 
 async def pulse_reset(net, node_id, low_cycles):
@@ -286,150 +290,261 @@ async def test_random_resets_under_scan(dut):
 # Asynchronous node
 # =============================================================================
 
-def occurrences(net, words, since):
-    """How often a packet's words left the tail as one packet after tail index since."""
-    packets = net.split_packets(net.tail[since:])
-    header = net.node_params[0].header_words
-    data = net.node_params[0].data_words
-    return sum(1 for p in packets if len(p) == len(words) and p[:header + data] == words[:header + data])
+NODE_REG = REG_MARCH0 + 3
 
 
-async def bridge_reset_trial(net, rng, trial, reset, in_packet):
-    """One reset with a cut or no packet, a packet at once, and one well after it."""
-    params = net.node_params[0]
-    reg = marker_register(net)
-    head, middle, tail = NODE_IDS
-    head_state = await net.read_ok(head, reg)
-    await net.write_ok(middle, reg, marker_value(net, rng))
-    middle_state = await net.read_ok(middle, reg)
-    # three different headers, so a word that leaves twice cannot pass for a later packet
-    first = write_packet(params, tail, REG_MARCH0, marker_value(net, rng))
-    since = len(net.tail)
-    if in_packet:
-        stream = cocotb.start_soon(net.send_stream(net.items(first) + [(0, 0, 0)] * 4, drain=False))
-        await net.tx_cycles(rng.randint(1, len(first) - 1))
-    await reset(net, rng)
-    if in_packet:
-        await stream
+class ResetTrials:
+    """Resets around node 1's bridge, each with packets placed against its bounds.
 
-    # a packet in the first tester cycle after the reset, then one well after it
-    second = write_packet(params, tail, REG_MARCH0 + 1, marker_value(net, rng))
-    await net.send_stream(net.items(second), drain=False)
-    await net.tx_cycles(40)
-    third = write_packet(params, tail, REG_MARCH0 + 2, marker_value(net, rng))
-    await net.send_stream(net.items(third))
-    await net.settle_all()
-    net.check()
+    A trial sends a few fillers, optionally a WRITE that the reset cuts, a
+    packet starting in the first cycle after the reset ends (or later, up
+    to the bound), and a WRITE starting at the bound. Every WRITE carries a
+    value never used before, so its commit can be traced to one packet.
+    """
 
-    label = f"trial {trial} ({'in a packet' if in_packet else 'idle'})"
-    assert occurrences(net, first, since) <= 1, f"{label}: the packet around the reset left the tail twice"
-    assert occurrences(net, second, since) <= 1, f"{label}: the packet after the reset left the tail twice"
-    assert occurrences(net, third, since) == 1, f"{label}: the later packet did not leave the tail once"
-    value = sm.join_words(first[params.header_words:params.header_words + params.data_words], params.bus_width)
-    commits = [c for c in net.node(tail).commits if c[1] == REG_MARCH0 and c[2] == value]
-    assert len(commits) == occurrences(net, first, since), (
-        f"{label}: the tail committed {len(commits)} times a packet that left it {occurrences(net, first, since)}"
-        f" times: sent {[hex(w) for w in first]}")
-    assert await net.read_ok(head, reg) == head_state, f"{label}: node {head} lost its state"
-    net.dut._log.info("%s: packets carried out around the reset %d, %d, %d", label,
-                      occurrences(net, first, since), occurrences(net, second, since), occurrences(net, third, since))
-    return middle_state
+    def __init__(self, net, probe, rng, clk_edges, in_edges):
+        self.net = net
+        self.probe = probe
+        self.rng = rng
+        self.clk_edges = clk_edges
+        self.in_edges = in_edges
+        self.packets = Packets(net, rng)
+        self.expected = {(TAIL, REG_MARCH0 + k): sm.MARCH_C_MINUS[k] for k in range(3)}
+        self.expected[(MIDDLE, NODE_REG)] = sm.MARCH_C_MINUS[3]
+        self.handshake_done = 0
+        self.first_cycles = 0
+
+    async def set_period(self, period):
+        if period != self.in_edges.period:
+            self.clk_edges, self.in_edges = await set_in_clock(self.net, period)
+
+    def value(self):
+        used = set(self.expected.values())
+        value = self.packets.value()
+        while value in used:
+            value = self.packets.value()
+        return value
+
+    def clock(self, kind):
+        return (self.in_edges, self.clk_edges) if kind == "in" else (self.clk_edges, self.in_edges)
+
+    def drive(self, kind, level):
+        if kind == "in":
+            return lambda: self.net.drive_sn_in_rst_n(level)
+        return lambda: self.net.drive_rst_n(MIDDLE, level)
+
+    def release_cycle(self, kind, first_high):
+        """The first sn_in_clk edge after the reset ends at the port."""
+        clock, other = self.clock(kind)
+        return self.in_edges.after(quiet_before(first_high, clock, other))
+
+    async def run(self, label, kinds, in_packet, first_cycle, release_first=None, pulse=(2, 4)):
+        """One trial; kinds lists the resets in the order they are asserted, pulse the cycles the first is held."""
+        net, rng = self.net, self.rng
+        in_edges, clk_edges = self.in_edges, self.clk_edges
+        model = BridgeModel(clk_edges, in_edges)
+        step = model.paced_step()
+        await quiet_point(net, in_edges)
+        since = int(get_sim_time("ps"))
+        plan = Plan(net, in_edges)
+
+        # earlier traffic leaves the FIFO pointers at a random place
+        for index in range(rng.randint(1, 3)):
+            plan.add(f"fill{index}", self.packets.filler(rng.randint(1, 6)), step)
+            plan.idle(step - 1)
+        plan.idle_until(plan.next_sample + 12 * CLK_PERIOD_PS)
+        values = {}
+        victim = None
+        if in_packet:
+            values["P0"] = (TAIL, REG_MARCH0, self.value())
+            victim = plan.add("P0", write_packet(net.node_params[0], *values["P0"]), step, status=3)
+            anchor = victim.samples[rng.randint(1, len(victim.samples) - 1)]
+        else:
+            anchor = plan.next_sample + rng.randint(2, 8) * in_edges.period
+
+        # assertion edges, the first reset at the anchor and any second one while it is held
+        edges = {}
+        for order, kind in enumerate(kinds):
+            clock, _ = self.clock(kind)
+            if order == 0:
+                if kind == "in":
+                    effect = anchor - rng.choice([0, in_edges.period])
+                    edges[kind] = [effect - sm.IN_RESET_EDGES * in_edges.period]
+                else:
+                    enter = model.out_edge(anchor) + rng.choice([-1, 0, 1]) * CLK_PERIOD_PS
+                    edges[kind] = [enter - 2 * CLK_PERIOD_PS]
+            else:
+                edges[kind] = [clock.at_or_after(edges[kinds[0]][0] + rng.randint(0, 4) * CLK_PERIOD_PS)]
+        lows = max(times[0] for times in edges.values())
+
+        # release edges, the later one up to ten clk cycles after the other
+        releasing = list(kinds) if release_first is None else sorted(kinds, key=lambda k: k != release_first)
+        for order, kind in enumerate(releasing):
+            clock, _ = self.clock(kind)
+            if order == 0:
+                high = clock.at_or_after(max(edges[kind][0], lows) + rng.randint(*pulse) * clock.period)
+            else:
+                high = clock.at_or_after(edges[releasing[0]][1] + rng.randint(0, 10) * CLK_PERIOD_PS)
+            edges[kind].append(high)
+        if victim is not None and first_cycle:
+            # the packet in the first cycle after the reset must not cut the victim itself
+            kind = releasing[-1]
+            clock, _ = self.clock(kind)
+            while self.release_cycle(kind, edges[kind][1]) < victim.samples[-1] + step * in_edges.period:
+                edges[kind][1] += clock.period
+
+        if "in" in edges:
+            model.in_reset(*edges["in"])
+        if "node" in edges:
+            low, high = edges["node"]
+            model.node_reset(low, high, rise=quiet_before(high, clk_edges, in_edges))
+        drive_times = []
+        drives = []
+        for kind, (low, high) in edges.items():
+            clock, other = self.clock(kind)
+            drive_times.append(quiet_before(low, clock, other))
+            drives.append(schedule_level(low, clock, other, self.drive(kind, 0)))
+            drives.append(schedule_level(high, clock, other, self.drive(kind, 1)))
+        assert min(drive_times) > self.handshake_done, f"{label}: a reset starts inside the previous handshake"
+
+        # a packet in the first cycle after the later release, or later up to the bound
+        release = max(self.release_cycle(kind, high) for kind, (_, high) in edges.items())
+        resume = model.resume()
+        start = release
+        if not first_cycle:
+            start = in_edges.at_or_after(release + rng.randint(1, max(1, (resume - release) // in_edges.period))
+                                         * in_edges.period)
+        if victim is not None:
+            start = max(start, victim.samples[-1] + step * in_edges.period)
+        target = rng.choice([(TAIL, REG_MARCH0 + 1), (MIDDLE, NODE_REG)])
+        values["P1"] = target + (self.value(),)
+        first = plan.add("P1", write_packet(net.node_params[0], *values["P1"]), step, start=start, status=3)
+        if first_cycle:
+            assert first.start == release, f"{label}: the first packet missed the first cycle after the reset"
+            self.first_cycles += 1
+
+        # a packet starting at the bound, which must be carried once
+        values["P2"] = (TAIL, REG_MARCH0 + 2, self.value())
+        bound = in_edges.at_or_after(max(resume, first.samples[-1] + step * in_edges.period))
+        last = plan.add("P2", write_packet(net.node_params[0], *values["P2"]), step, start=bound, status=3)
+
+        # once the handshake has ended the FIFO is empty and crosses at its own latency again
+        after = in_edges.at_or_after(max(model.handshake_done(), last.samples[-1] + step * in_edges.period))
+        plan.add("P3", self.packets.filler(rng.randint(1, 4)), step, start=after)
+        plan.idle(8)
+        await run_plan(net, plan, drives, drain_cycles=60)
+        if "node" in edges:
+            await net.settle_all()
+        self.handshake_done = model.handshake_done()
+
+        label += ", resets " + ", ".join(f"{kind} low {low} high {high} ps" for kind, (low, high) in edges.items())
+        check_inputs(self.probe, plan, label)
+        counts = check_outputs(model, self.probe, plan, since, label, cuts=len(kinds))
+        assert counts.get("P3") == len(plan.packets[-1].words), f"{label}: the packet after the handshake was cut"
+        assert counts.get("P2") == len(last.words), (
+            f"{label}: the packet at the bound ({last.start} ps, resume {resume} ps) was not carried whole,"
+            f" {counts.get('P2', 0)} words passed node {MIDDLE}")
+        net.dut._log.info("%s: words past node %d %s, P1 at %+d ps from the release", label, MIDDLE,
+                          {name: counts.get(name, 0) for name in ("P0", "P1", "P2")}, first.start - release)
+
+        # registers: a reset of node 1 clears its own, and a packet commits only when it passed whole
+        if "node" in edges:
+            self.expected[(MIDDLE, NODE_REG)] = sm.MARCH_C_MINUS[3]
+        sent = {"P0": victim, "P1": first, "P2": last}
+        for name, (node_id, reg, value) in values.items():
+            if counts.get(name, 0) == len(sent[name].words):
+                self.expected[(node_id, reg)] = value
+        for (node_id, reg), value in self.expected.items():
+            seen = await net.read_ok(node_id, reg)
+            assert seen == value, f"{label}: node {node_id} register 0x{reg:02x} reads 0x{seen:x}, expected 0x{value:x}"
+        # node 1 holds its core only with its scan host enabled
+        status = await net.read_ok(MIDDLE, REG_STATUS)
+        busy = sm.STATUS_BUSY if net.node(MIDDLE).scan_enabled else 0
+        assert status & (sm.STATUS_BUSY | STATUS_OVERFLOW) == busy, f"{label}: node {MIDDLE} STATUS 0x{status:x}"
+
+        # nothing leaves once the tester is idle, so no packet is replayed
+        quiet_from = int(get_sim_time("ps"))
+        await net.cycles(60)
+        late = [word for word in self.probe.outputs if word[0] > quiet_from]
+        assert not late, f"{label}: node {MIDDLE} sent {len(late)} words with the tester idle, first {late[0]}"
+        net.check()
+        return counts
 
 
-async def bridge_reset(net, rng):
-    await net.tx_cycles(1)
-    net.drive_sn_in_rst_n(0)
-    await net.tx_cycles(rng.randint(1, 4))
-    net.drive_sn_in_rst_n(1)
-
-
-async def node_reset(net, rng):
-    await pulse_reset(net, NODE_IDS[1], rng.randint(1, 4))
+async def setup_async(dut, seed):
+    net = SnNetwork(dut, seed=seed)
+    await net.start()
+    clk_edges, in_edges = await set_in_clock(net, SLOW_IN)
+    probe = BridgeProbe(net)
+    return net, ResetTrials(net, probe, random.Random(seed), clk_edges, in_edges)
 
 
 @cocotb.test()
 async def test_bridge_reset_alone(dut):
     """sn_in_rst_n alone, in a packet and idle: nothing replayed, the clk side keeps its state."""
-    net = await setup(dut, 75)
-    rng = random.Random(75)
-    reg = marker_register(net)
-    middle = NODE_IDS[1]
-    for trial in range(12):
-        state = await bridge_reset_trial(net, rng, trial, bridge_reset, trial % 2 == 0)
-        assert await net.read_ok(middle, reg) == state, f"trial {trial}: the clk side lost its state"
-        status = await net.read_ok(middle, REG_STATUS)
-        assert not status & (sm.STATUS_BUSY | STATUS_OVERFLOW), f"trial {trial}: STATUS 0x{status:x}"
-        # no packet is replayed: nothing more leaves the tail
-        count = len(net.tail)
-        await net.cycles(60)
-        assert len(net.tail) == count, f"trial {trial}: words left the tail with the tester idle"
-    net.check()
+    net, trials = await setup_async(dut, 75)
+    offset = 8 + 2 * net.num_channels
+    config = scan_ctrl_word(1, MODE_UNLOAD, 2, 4, offset)
+    await net.write_ok(MIDDLE, REG_SCAN_CTRL, config)
+    for index in range(16):
+        period = (SLOW_IN, FAST_IN)[index // 8]
+        await trials.set_period(period)
+        in_packet = bool(index & 1)
+        first_cycle = not index & 2
+        label = (f"trial {index} (sn_in_rst_n {'in a packet' if in_packet else 'idle'}, in_clk {period} ps,"
+                 f" {'first cycle' if first_cycle else 'later'})")
+        await trials.run(label, ["in"], in_packet, first_cycle)
+        assert await net.read_ok(MIDDLE, REG_SCAN_CTRL) == config, f"{label}: node {MIDDLE} lost SCAN_CTRL"
+        status = await net.read_ok(MIDDLE, REG_STATUS)
+        assert status & STATUS_SCAN_READY, f"{label}: node {MIDDLE} scan host stopped, STATUS 0x{status:x}"
+    assert trials.first_cycles == 8
 
 
 @cocotb.test()
 async def test_node_reset_with_bridge(dut):
     """rst_n of the asynchronous node alone, in a packet and idle: its registers reset, nothing replayed."""
-    net = await setup(dut, 76)
-    rng = random.Random(76)
-    reg = marker_register(net)
-    middle = NODE_IDS[1]
-    for trial in range(12):
-        await bridge_reset_trial(net, rng, trial, node_reset, trial % 2 == 0)
-        reset_value = sm.MARCH_C_MINUS[3] if reg != REG_SCAN_CTRL else sm.SCAN_CTRL_RESET
-        assert await net.read_ok(middle, reg) == reset_value, f"trial {trial}: node {middle} kept a register"
-        count = len(net.tail)
-        await net.cycles(60)
-        assert len(net.tail) == count, f"trial {trial}: words left the tail with the tester idle"
-    net.check()
+    net, trials = await setup_async(dut, 76)
+    for index in range(16):
+        period = (SLOW_IN, FAST_IN)[index // 8]
+        await trials.set_period(period)
+        in_packet = bool(index & 1)
+        first_cycle = not index & 2
+        label = (f"trial {index} (rst_n {'in a packet' if in_packet else 'idle'}, in_clk {period} ps,"
+                 f" {'first cycle' if first_cycle else 'later'})")
+        await trials.run(label, ["node"], in_packet, first_cycle)
+        assert await net.read_ok(MIDDLE, REG_SCAN_CTRL) == sm.SCAN_CTRL_RESET, f"{label}: SCAN_CTRL kept"
+    assert trials.first_cycles == 8
 
 
 @cocotb.test()
-async def test_bridge_overflow(dut):
-    """Words paced to the clk rate pass; back to back from a faster input clock they overflow."""
-    net = SnNetwork(dut, seed=77)
-    await net.start(in_clk_period_ps=1600)
-    rng = random.Random(77)
-    params = net.node_params[0]
-    middle, tail = NODE_IDS[1], NODE_IDS[2]
-    # every header differs, so the words after an overflow match one packet only
-    targets = [(node_id, REG_MARCH0 + k) for node_id in (tail, 33, 60) for k in range(4)]
+async def test_overlapping_resets(dut):
+    """Both resets of node 1 held together and released in either order, within the integration rule."""
+    net, trials = await setup_async(dut, 79)
+    orders = [(["in", "node"], "in"), (["in", "node"], "node"), (["node", "in"], "in"), (["node", "in"], "node")]
+    index = 0
+    for turn, period in enumerate((SLOW_IN, FAST_IN)):
+        await trials.set_period(period)
+        for number, (kinds, release_first) in enumerate(orders):
+            for in_packet in (False, True):
+                first_cycle = (turn + number + in_packet) % 2 == 0
+                label = (f"trial {index} ({' then '.join(kinds)} asserted, {release_first} released first,"
+                         f" {'in a packet' if in_packet else 'idle'}, in_clk {period} ps,"
+                         f" {'first cycle' if first_cycle else 'later'})")
+                await trials.run(label, kinds, in_packet, first_cycle, release_first=release_first)
+                index += 1
+    assert trials.first_cycles == 8
 
-    # one word every two input cycles is slower than clk, so nothing may drop
-    items = []
-    for node_id, target in targets:
-        items += net.items(write_packet(params, node_id, target, marker_value(net, rng)), [1] * 8)
-    output = await net.send_stream(items)
-    net.check()
-    assert len(net.split_packets(output)) == len(targets), "a packet was lost at a legal pacing"
-    status = await net.read_ok(middle, REG_STATUS)
-    assert not status & STATUS_OVERFLOW, f"overflow at a legal pacing, STATUS 0x{status:x}"
 
-    # back to back at twice the clk rate
-    net.bridge.allow_overflow = True
-    values = {}
-    items = []
-    for node_id, target in targets:
-        values[(node_id, target)] = marker_value(net, rng)
-        items += net.items(write_packet(params, node_id, target, values[(node_id, target)]))
-    start = net.ports[1].edges[-1]
-    await net.send_stream(items)
-    net.check()
-    assert net.bridge.overflows, "the model saw no words dropped at twice the clk rate"
-    status = await net.read_ok(middle, REG_STATUS)
-    assert status & STATUS_OVERFLOW, f"no overflow flagged at twice the clk rate, STATUS 0x{status:x}"
-
-    # a packet cut by the overflow commits nowhere downstream, a complete one commits once
-    passed = [p for p in packets_left(net, 1, start)]
-    length = len(write_packet(params, tail, REG_MARCH0, 0))
-    for k in range(4):
-        words = write_packet(params, tail, REG_MARCH0 + k, values[(tail, REG_MARCH0 + k)])
-        complete = any(p[:length - 1] == words[:length - 1] and len(p) == length for p in passed)
-        seen = await net.read_ok(tail, REG_MARCH0 + k)
-        if complete:
-            assert seen == values[(tail, REG_MARCH0 + k)], f"MARCH{k}: a complete packet did not commit"
-        else:
-            assert seen != values[(tail, REG_MARCH0 + k)], f"MARCH{k}: a dropped packet committed"
-    await net.write_ok(middle, REG_STATUS, STATUS_OVERFLOW)
-    status = await net.read_ok(middle, REG_STATUS)
-    assert not status & STATUS_OVERFLOW, "OVERFLOW not cleared by writing one"
-    net.check()
+@cocotb.test()
+async def test_short_reset_pulses(dut):
+    """One-cycle pulses of sn_in_rst_n and of rst_n, which the handshake stretches."""
+    net, trials = await setup_async(dut, 80)
+    for index in range(16):
+        period = (SLOW_IN, FAST_IN)[index // 8]
+        await trials.set_period(period)
+        kind = ("in", "node")[index & 1]
+        in_packet = bool(index & 2)
+        first_cycle = not index & 4
+        label = (f"trial {index} (one-cycle {kind} reset {'in a packet' if in_packet else 'idle'},"
+                 f" in_clk {period} ps, {'first cycle' if first_cycle else 'later'})")
+        await trials.run(label, [kind], in_packet, first_cycle, pulse=(1, 1))
