@@ -41,15 +41,19 @@ elab:
 test: test-model test-unit test-top
 
 test-model: venv
-	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib dv/model
+	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib dv/model dv/sn/model
 
 test-unit: venv
 	$(VBIN)/python dv/unit/wsp/run_wsp.py
 	$(VBIN)/python dv/unit/seq/run_seq.py
 	$(VBIN)/python dv/unit/regs/run_regs.py
+	$(VBIN)/python dv/sn/unit/bridge/run_bridge.py
+	$(VBIN)/python dv/sn/unit/mbist/run_mbist.py
+	$(VBIN)/python dv/sn/unit/bira/run_bira.py
 
 test-top: venv
 	$(VBIN)/python dv/tests/run_tests.py
+	$(VBIN)/python dv/sn/tests/run_sn_tests.py
 
 # -----------------------------------------------------------------------------
 # Code coverage
