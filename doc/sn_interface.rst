@@ -808,6 +808,10 @@ cases:
   outcome (UNREPAIRABLE, FAIL_AFTER_REPAIR, or an ABORT during the memory's
   passes) restores the active stage from the staging stage, so the core
   never gets back a memory with less repair than it had.
+  An ABORT that commits in or after the cycle in which a memory's test
+  pass starts, also before its first request, restores that memory's
+  active stage, and an ABORT that goes out with the start touches no
+  stage.
 * ``repair_update`` copies every staging stage into its active stage when
   it is sampled at an edge at which core_reset_req is high and the collars
   hold the memories: in the release, from the end of reset up to and

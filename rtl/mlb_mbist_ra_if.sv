@@ -30,6 +30,7 @@ interface mlb_mbist_ra_if #(
   // Allocation, from mlb_mbist_bira
   // --------------------------------------------------------------------------
   // done is high from the end of the final allocation until pass_start.
+  // Column indices are zero from bit clog2(DATA_WIDTH) up.
   logic                       done;
   logic                       repairable;
   logic [      ROW_SLOTS-1:0] row_enable;
@@ -40,10 +41,14 @@ interface mlb_mbist_ra_if #(
   // --------------------------------------------------------------------------
   // Repair stage updates, from mlb_mbist_seq
   // --------------------------------------------------------------------------
-  // clear empties both stages of memory mem, load copies the allocation
-  // into both stages of memory mem.
+  // One-cycle strobes for memory mem, at most one at a time. clear empties
+  // the active stage and load fills it from the allocation, both leaving the
+  // staging stage as it is. commit copies the active stage into the staging
+  // stage, restore copies the staging stage back into the active stage.
   logic                       clear;
   logic                       load;
+  logic                       commit;
+  logic                       restore;
 
   modport seq(
       output pass_start,
@@ -55,7 +60,9 @@ interface mlb_mbist_ra_if #(
       input done,
       input repairable,
       output clear,
-      output load
+      output load,
+      output commit,
+      output restore
   );
 
   modport bira(
@@ -77,6 +84,8 @@ interface mlb_mbist_ra_if #(
       input mem,
       input clear,
       input load,
+      input commit,
+      input restore,
       input row_enable,
       input row_addr,
       input col_enable,

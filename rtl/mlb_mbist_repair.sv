@@ -34,13 +34,15 @@ module mlb_mbist_repair
   // ==========================================================================
   // Bit 0 is nearest repair_so. Each spare is its address or bit index, least
   // significant bit first, then its enable. Rows come before columns.
+  localparam int unsigned INDEX_WIDTH = $clog2(DATA_WIDTH);
   localparam int unsigned ROW_BITS = ADDR_WIDTH + 1;
-  localparam int unsigned COL_BITS = BIT_INDEX_WIDTH + 1;
+  localparam int unsigned COL_BITS = INDEX_WIDTH + 1;
   localparam int unsigned ROW_FIELDS = SPARE_ROWS * ROW_BITS;
   localparam int unsigned COL_FIELDS = SPARE_COLS * COL_BITS;
   localparam int unsigned MEM_BITS = ROW_FIELDS + COL_FIELDS;
   localparam int unsigned CHAIN_BITS = NUM_MEMS * MEM_BITS;
   localparam int unsigned CHAIN_SLOTS = (CHAIN_BITS > 0) ? CHAIN_BITS : 1;
+  localparam int unsigned MEM_SLOTS = (MEM_BITS > 0) ? MEM_BITS : 1;
   localparam int unsigned INDEX_LIMIT_WIDTH = BIT_INDEX_WIDTH + 1;
   localparam int unsigned ROWS_PER_REG = REG_DATA_WIDTH / ROW_ENTRY_WIDTH;
   localparam int unsigned COLS_PER_REG = REG_DATA_WIDTH / COL_ENTRY_WIDTH;
@@ -53,6 +55,7 @@ module mlb_mbist_repair
   // the chain, memory m at bits m * MEM_BITS, bit 0 at repair_so
   logic [CHAIN_SLOTS-1:0] staging;
   logic [CHAIN_SLOTS-1:0] active;
+  logic [  MEM_SLOTS-1:0] alloc_image;
 
   assign regs.shifting = repair_shift;
 
@@ -75,11 +78,13 @@ module mlb_mbist_repair
     logic unused_inputs;
 
     assign unused_inputs = ^{clk, rst_n, repair_si, regs.write, regs.apply, regs.bist_active,
-                             regs.index, regs.wdata, ra.mem, ra.clear, ra.load, ra.row_enable,
-                             ra.row_addr[0], ra.col_enable, ra.col_index[0], staging, active};
+                             regs.index, regs.wdata, ra.mem, ra.clear, ra.load, ra.commit,
+                             ra.restore, ra.row_enable, ra.row_addr[0], ra.col_enable,
+                             ra.col_index[0], staging, active, alloc_image};
 
     assign staging = '0;
     assign active = '0;
+    assign alloc_image = '0;
     assign regs.rdata = '0;
     assign repair_so = 1'b0;
     assign row_en = '0;
@@ -88,13 +93,9 @@ module mlb_mbist_repair
     assign col_idx = '0;
 
   end else begin : g_spares
-    logic [               MEM_BITS-1:0] alloc_image;
     logic [               MEM_BITS-1:0] write_image;
-    logic [               MEM_BITS-1:0] load_image;
     logic [               MEM_BITS-1:0] fill_image;
-    logic                               emptying;
     logic                               shift;
-    logic                               write_take;
     logic [             CHAIN_BITS-1:0] shifted;
     logic [NUM_MEMS*REG_DATA_WIDTH-1:0] read_parts;
 
@@ -118,10 +119,18 @@ module mlb_mbist_repair
       localparam int unsigned BASE = ROW_FIELDS + slot * COL_BITS;
       localparam int unsigned FIELD = slot * COL_ENTRY_WIDTH;
 
-      assign alloc_image[BASE+:COL_BITS] = {ra.col_enable[slot], ra.col_index[slot]};
-      assign write_image[BASE+:COL_BITS] = {
-        regs.wdata[FIELD+COL_ENABLE], regs.wdata[FIELD+:BIT_INDEX_WIDTH]
+      assign alloc_image[BASE+:COL_BITS] = {
+        ra.col_enable[slot], ra.col_index[slot][INDEX_WIDTH-1:0]
       };
+      assign write_image[BASE+:COL_BITS] = {
+        regs.wdata[FIELD+COL_ENABLE], regs.wdata[FIELD+:INDEX_WIDTH]
+      };
+
+      // the analysis never sets index bits at or above the data width
+      if (INDEX_WIDTH < BIT_INDEX_WIDTH) begin : g_index_top
+        logic unused_index_top;
+        assign unused_index_top = ^ra.col_index[slot][BIT_INDEX_WIDTH-1:INDEX_WIDTH];
+      end
     end
 
     if (SPARE_ROWS == 0) begin : g_no_row_inputs
@@ -136,13 +145,8 @@ module mlb_mbist_repair
 
     // A clear loads a zero image through the same path as a load, so no bit
     // needs its own clear gate. The image is zero in reset too, which lets
-    // synthesis share it with the reset branch. Loads and clears come only
-    // while the BIST runs and writes are refused, and they win over a write
-    // anyway, so a zero or analysis image never reaches a written memory.
-    assign emptying   = !rst_n || ra.clear;
-    assign load_image = emptying ? '0 : (ra.load ? alloc_image : write_image);
-    assign fill_image = emptying ? '0 : alloc_image;
-    assign write_take = regs.write && !ra.load && !ra.clear;
+    // synthesis share it with the reset branch.
+    assign fill_image = (!rst_n || ra.clear) ? '0 : alloc_image;
 
     // ========================================================================
     // Memories
@@ -152,41 +156,47 @@ module mlb_mbist_repair
       localparam logic [MEM_INDEX_WIDTH:0] COLS_INDEX = {MEM_INDEX_WIDTH'(mem), 1'b1};
 
       logic                                         selected;
-      logic                                         clear_this;
-      logic                                         load_this;
+      logic                                         fill_this;
+      logic                                         commit_this;
+      logic                                         copy_this;
       logic                                         active_clk;
       logic [    MEM_BITS-1:0]                      active_q;
       logic [    MEM_BITS-1:0]                      stage;
       logic [ROWS_PER_REG-1:0][ROW_ENTRY_WIDTH-1:0] rows_read;
       logic [COLS_PER_REG-1:0][COL_ENTRY_WIDTH-1:0] cols_read;
 
-      assign selected   = (ra.mem == MEM_INDEX_WIDTH'(mem));
-      assign clear_this = ra.clear && selected;
-      assign load_this  = ra.load && selected;
+      assign selected    = (ra.mem == MEM_INDEX_WIDTH'(mem));
+      assign fill_this   = (ra.clear || ra.load) && selected;
+      assign commit_this = ra.commit && selected;
+      assign copy_this   = regs.apply || (ra.restore && selected);
 
       // ======================================================================
       // Stages
       // ======================================================================
       // Each group of flops loads through its own clock gate, so no bit needs
-      // a hold multiplexer. The gates stay open in reset.
+      // a hold multiplexer. The gates stay open in reset. The engine's
+      // strobes come only while writes are refused and the chain holds, and
+      // they win over both.
       if (SPARE_ROWS > 0) begin : g_row_stage
         logic                  write_rows;
         logic                  stage_clk;
         logic [ROW_FIELDS-1:0] rows_q;
 
-        assign write_rows = write_take && (regs.index == ROWS_INDEX);
+        assign write_rows = regs.write && (regs.index == ROWS_INDEX);
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
-          .enable_i(!rst_n || clear_this || load_this || write_rows || shift),
+          .enable_i(!rst_n || commit_this || write_rows || shift),
           .clk_o   (stage_clk)
         );
 
         always_ff @(posedge stage_clk) begin
           if (!rst_n) begin
             rows_q <= '0;
-          end else if (clear_this || load_this || write_rows) begin
-            rows_q <= load_image[ROW_FIELDS-1:0];
+          end else if (commit_this) begin
+            rows_q <= active_q[ROW_FIELDS-1:0];
+          end else if (write_rows) begin
+            rows_q <= write_image[ROW_FIELDS-1:0];
           end else begin
             rows_q <= shifted[mem*MEM_BITS+:ROW_FIELDS];
           end
@@ -200,19 +210,21 @@ module mlb_mbist_repair
         logic                  stage_clk;
         logic [COL_FIELDS-1:0] cols_q;
 
-        assign write_cols = write_take && (regs.index == COLS_INDEX);
+        assign write_cols = regs.write && (regs.index == COLS_INDEX);
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
-          .enable_i(!rst_n || clear_this || load_this || write_cols || shift),
+          .enable_i(!rst_n || commit_this || write_cols || shift),
           .clk_o   (stage_clk)
         );
 
         always_ff @(posedge stage_clk) begin
           if (!rst_n) begin
             cols_q <= '0;
-          end else if (clear_this || load_this || write_cols) begin
-            cols_q <= load_image[MEM_BITS-1:ROW_FIELDS];
+          end else if (commit_this) begin
+            cols_q <= active_q[MEM_BITS-1:ROW_FIELDS];
+          end else if (write_cols) begin
+            cols_q <= write_image[MEM_BITS-1:ROW_FIELDS];
           end else begin
             cols_q <= shifted[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS];
           end
@@ -223,14 +235,14 @@ module mlb_mbist_repair
 
       mlb_clock_gate u_active_gate (
         .clk_i   (clk),
-        .enable_i(!rst_n || clear_this || load_this || regs.apply),
+        .enable_i(!rst_n || fill_this || copy_this),
         .clk_o   (active_clk)
       );
 
       always_ff @(posedge active_clk) begin
         if (!rst_n) begin
           active_q <= '0;
-        end else if (clear_this || load_this) begin
+        end else if (fill_this) begin
           active_q <= fill_image;
         end else begin
           active_q <= stage;
@@ -259,7 +271,7 @@ module mlb_mbist_repair
 
         if (slot < SPARE_COLS) begin : g_present
           assign cols_read[slot] = {
-            stage[BASE+BIT_INDEX_WIDTH], (COL_ENTRY_WIDTH - 1)'(stage[BASE+:BIT_INDEX_WIDTH])
+            stage[BASE+INDEX_WIDTH], (COL_ENTRY_WIDTH - 1)'(stage[BASE+:INDEX_WIDTH])
           };
         end else begin : g_absent
           assign cols_read[slot] = '0;
@@ -287,8 +299,9 @@ module mlb_mbist_repair
           localparam int unsigned PORT = mem * SPARE_COLS + slot;
           localparam int unsigned BASE = mem * MEM_BITS + ROW_FIELDS + slot * COL_BITS;
 
-          assign col_en[PORT]                                   = active[BASE+BIT_INDEX_WIDTH];
-          assign col_idx[PORT*BIT_INDEX_WIDTH+:BIT_INDEX_WIDTH] = active[BASE+:BIT_INDEX_WIDTH];
+          assign col_en[PORT] = active[BASE+INDEX_WIDTH];
+          assign col_idx[PORT*BIT_INDEX_WIDTH+:BIT_INDEX_WIDTH] =
+              BIT_INDEX_WIDTH'(active[BASE+:INDEX_WIDTH]);
         end
       end else begin : g_no_cols
         assign col_en[mem]                                   = 1'b0;

@@ -71,6 +71,7 @@ module mlb_mbist_seq
   logic                                  finish;
   logic       [        RESULT_WIDTH-1:0] finish_code;
   logic                                  start_run;
+  logic                                  stop_last;
   logic                                  row_term;
   logic                                  col_term;
   logic                                  flip;
@@ -257,8 +258,9 @@ module mlb_mbist_seq
       verify      <= 1'b0;
       pass_failed <= 1'b0;
     end else begin
+      // An abort with the start leaves nothing remaining, so no stage is restored.
       if (start_run) begin
-        remaining <= selected;
+        remaining <= mbist.abort ? '0 : selected;
       end else if (finish) begin
         remaining <= remaining_after;
       end
@@ -358,12 +360,24 @@ module mlb_mbist_seq
 
   assign ra.mem         = current;
   assign ra.pass_start  = (state == SEQ_PASS) && !verify;
-  assign ra.clear       = (state == SEQ_PASS) && !verify && mbist.repair_en;
   assign ra.pass_end    = (state == SEQ_DRAIN) && !in_flight && !verify;
-  assign ra.load        = (state == SEQ_ANALYSIS) && ra.done && repair_found && !mbist.abort;
   assign ra.fail_valid  = record_counted;
   assign ra.fail_addr   = record_addr;
   assign ra.fail_bits   = record_bits;
+
+  // ==========================================================================
+  // Repair stages
+  // ==========================================================================
+  // The test pass runs on the bare array and the verify pass on the found
+  // repair, both in the active stage. A clean finish keeps the active stage
+  // in staging, and any other end takes the staging stage back. A stopped
+  // run still has the memory under test in remaining, and a run that tested
+  // nothing has none.
+  assign stop_last      = (state == SEQ_STOP) && !in_flight;
+  assign ra.clear       = (state == SEQ_PASS) && !verify && mbist.repair_en;
+  assign ra.load        = (state == SEQ_ANALYSIS) && ra.done && repair_found && !mbist.abort;
+  assign ra.commit      = finish && mbist.repair_en && !pass_failed;
+  assign ra.restore     = mbist.repair_en && ((finish && pass_failed) || (stop_last && |remaining));
 
   // ==========================================================================
   // Fail counts and first fail

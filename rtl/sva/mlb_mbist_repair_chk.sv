@@ -6,9 +6,10 @@ module mlb_mbist_repair_chk
   import mlb_sn_pkg::*;
 #(
   parameter int unsigned NUM_MEMS    = 2,
-  parameter int unsigned MEM_BITS    = 36,
-  parameter int unsigned CHAIN_BITS  = 72,
-  parameter int unsigned CHAIN_SLOTS = 72
+  parameter int unsigned MEM_BITS    = 34,
+  parameter int unsigned MEM_SLOTS   = 34,
+  parameter int unsigned CHAIN_BITS  = 68,
+  parameter int unsigned CHAIN_SLOTS = 68
 ) (
   input logic clk,
   input logic rst_n,
@@ -30,10 +31,13 @@ module mlb_mbist_repair_chk
   input logic wdata_valid,
   input logic apply,
 
-  // analysis
+  // analysis and March engine
   input logic                       load,
   input logic                       clear,
-  input logic [MEM_INDEX_WIDTH-1:0] mem
+  input logic                       commit,
+  input logic                       restore,
+  input logic [MEM_INDEX_WIDTH-1:0] mem,
+  input logic [      MEM_SLOTS-1:0] alloc_image
 );
 
   // ==========================================================================
@@ -68,16 +72,28 @@ module mlb_mbist_repair_chk
   assert property (@(posedge clk) !rst_n ##1 !rst_n |=> staging == '0 && active == '0);
 
   // ==========================================================================
+  // Engine strobes
+  // ==========================================================================
+  engine_strobes_exclusive :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0({load, clear, commit, restore}));
+
+  engine_strobes_in_bist :
+  assert property (@(posedge clk) disable iff (!checking)
+    load || clear || commit || restore |-> bist_active && !write);
+
+  // ==========================================================================
   // Active stage
   // ==========================================================================
   // The repair ports change only on an update, never from a shift or a write.
   active_only_on_update :
-  assert property (@(posedge clk) disable iff (!checking) !apply && !load && !clear |=> $stable(
+  assert property (@(posedge clk) disable iff (!checking)
+    !apply && !load && !clear && !restore |=> $stable(
       active
   ));
 
   apply_copies_staging :
-  assert property (@(posedge clk) disable iff (!checking) apply && !load && !clear |=> active == $past(
+  assert property (@(posedge clk) disable iff (!checking)
+    apply && !load && !clear && !commit && !restore |=> active == $past(
       staging
   ));
 
@@ -90,7 +106,7 @@ module mlb_mbist_repair_chk
 
     chain_shifts :
     assert property (@(posedge clk) disable iff (!checking)
-      repair_shift && !bist_active && !write && !load && !clear |=>
+      repair_shift && !bist_active && !write && !commit |=>
         staging == {$past(
         repair_si
     ), $past(
@@ -99,36 +115,62 @@ module mlb_mbist_repair_chk
 
     chain_holds_during_bist :
     assert property (@(posedge clk) disable iff (!checking)
-      bist_active && !write && !load && !clear |=> $stable(
+      bist_active && !write && !commit |=> $stable(
         staging
     ));
 
     // ========================================================================
-    // Analysis updates
+    // Engine updates, per memory
     // ========================================================================
-    load_sets_both_stages :
-    assert property (@(posedge clk) disable iff (!checking)
-      load && !clear && 32'(mem) < NUM_MEMS |=>
-        active[$past(
-        mem
-    )*MEM_BITS+:MEM_BITS] == staging[$past(
-        mem
-    )*MEM_BITS+:MEM_BITS]);
+    // Each property takes its memory's slice of the ports directly. A net
+    // derived inside the checker can be sampled after the edge in Verilator.
+    for (genvar m = 0; m < NUM_MEMS; m++) begin : g_memory
+      localparam int unsigned LOW = m * MEM_BITS;
 
-    clear_empties_both_stages :
-    assert property (@(posedge clk) disable iff (!checking)
-      clear && 32'(mem) < NUM_MEMS |=>
-        active[$past(
-        mem
-    )*MEM_BITS+:MEM_BITS] == '0 && staging[$past(
-        mem
-    )*MEM_BITS+:MEM_BITS] == '0);
+      active_changes_on_own_update :
+      assert property (@(posedge clk) disable iff (!checking)
+        !apply && !(32'(mem) == m && (load || clear || restore)) |=> $stable(
+          active[LOW+:MEM_BITS]
+      ));
+
+      staging_changes_on_own_commit :
+      assert property (@(posedge clk) disable iff (!checking)
+        load || clear || restore || (commit && 32'(mem) != m) |=> $stable(
+          staging[LOW+:MEM_BITS]
+      ));
+
+      clear_empties_active :
+      assert property (@(posedge clk) disable iff (!checking)
+        32'(mem) == m && clear |=> active[LOW+:MEM_BITS] == '0);
+
+      load_takes_allocation :
+      assert property (@(posedge clk) disable iff (!checking)
+        32'(mem) == m && load |=> active[LOW+:MEM_BITS] == $past(
+          alloc_image[MEM_BITS-1:0]
+      ));
+
+      commit_copies_active :
+      assert property (@(posedge clk) disable iff (!checking)
+        32'(mem) == m && commit |=> staging[LOW+:MEM_BITS] == $past(
+          active[LOW+:MEM_BITS]
+      ) && $stable(
+          active[LOW+:MEM_BITS]
+      ));
+
+      restore_copies_staging :
+      assert property (@(posedge clk) disable iff (!checking)
+        32'(mem) == m && restore |=> active[LOW+:MEM_BITS] == $past(
+          staging[LOW+:MEM_BITS]
+      ) && $stable(
+          staging[LOW+:MEM_BITS]
+      ));
+    end
   end else begin : g_no_chain
     so_low :
     assert property (@(posedge clk) disable iff (!checking) !repair_so);
 
     logic unused_chain;
-    assign unused_chain = ^{repair_si, bist_active, write, mem};
+    assign unused_chain = ^{repair_si, mem, alloc_image};
   end
 
 endmodule
@@ -136,6 +178,7 @@ endmodule
 bind mlb_mbist_repair mlb_mbist_repair_chk #(
   .NUM_MEMS   (NUM_MEMS),
   .MEM_BITS   (MEM_BITS),
+  .MEM_SLOTS  (MEM_SLOTS),
   .CHAIN_BITS (CHAIN_BITS),
   .CHAIN_SLOTS(CHAIN_SLOTS)
 ) u_mlb_mbist_repair_chk (
@@ -154,5 +197,8 @@ bind mlb_mbist_repair mlb_mbist_repair_chk #(
   .apply        (regs.apply),
   .load         (ra.load),
   .clear        (ra.clear),
-  .mem          (ra.mem)
+  .commit       (ra.commit),
+  .restore      (ra.restore),
+  .mem          (ra.mem),
+  .alloc_image  (alloc_image)
 );

@@ -43,6 +43,8 @@ module mlb_mbist_seq_chk
   input logic                       ra_repairable,
   input logic                       ra_clear,
   input logic                       ra_load,
+  input logic                       ra_commit,
+  input logic                       ra_restore,
 
   // engine state
   input logic                      idle,
@@ -50,7 +52,10 @@ module mlb_mbist_seq_chk
   input logic                      in_flight,
   input logic                      verify,
   input logic                      record_valid,
-  input logic [OP_COUNT_WIDTH-1:0] element_count
+  input logic [OP_COUNT_WIDTH-1:0] element_count,
+  input logic                      finish,
+  input logic                      pass_failed,
+  input logic                      stop_last
 );
 
   // ==========================================================================
@@ -82,13 +87,22 @@ module mlb_mbist_seq_chk
   logic                 aborting;
   logic                 aborting_q;
   logic [GAP_WIDTH-1:0] gap;
+  logic                 stage_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aborting   <= 1'b0;
       aborting_q <= 1'b0;
       gap        <= '0;
+      stage_open <= 1'b0;
     end else begin
+      // from a clear until the commit or restore of that memory
+      if (ra_clear) begin
+        stage_open <= 1'b1;
+      end else if (ra_commit || ra_restore) begin
+        stage_open <= 1'b0;
+      end
+
       if (idle) begin
         aborting <= 1'b0;
       end else if (abort) begin
@@ -168,9 +182,6 @@ module mlb_mbist_seq_chk
   pass_end_after_last_record :
   assert property (@(posedge clk) disable iff (!checking) ra_pass_end |-> !in_flight && !mem_en);
 
-  clear_with_pass_start :
-  assert property (@(posedge clk) disable iff (!checking) ra_clear |-> ra_pass_start && repair_en);
-
   load_after_repair_found :
   assert property (@(posedge clk) disable iff (!checking)
     ra_load |-> ra_done && ra_repairable && repair_en && !verify);
@@ -181,6 +192,45 @@ module mlb_mbist_seq_chk
   ) && !idle && !pass_begin |-> $stable(
       ra_mem
   ) && mem_sel == ra_mem && cmp_sel == ra_mem);
+
+  // ==========================================================================
+  // Repair stage strobes
+  // ==========================================================================
+  stage_strobes_exclusive :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {ra_clear, ra_load, ra_commit, ra_restore}
+  ));
+
+  stages_only_with_repair :
+  assert property (@(posedge clk) disable iff (!checking) ra_clear || ra_load || ra_commit || ra_restore |-> repair_en);
+
+  clear_with_pass_start :
+  assert property (@(posedge clk) disable iff (!checking)
+    ra_clear |-> ra_pass_start && !stage_open);
+
+  clear_every_test_pass :
+  assert property (@(posedge clk) disable iff (!checking) ra_pass_start && repair_en |-> ra_clear);
+
+  strobes_after_clear :
+  assert property (@(posedge clk) disable iff (!checking)
+    ra_load || ra_commit || ra_restore |-> stage_open);
+
+  commit_on_clean_finish :
+  assert property (@(posedge clk) disable iff (!checking) ra_commit |-> finish && !pass_failed);
+
+  restore_on_failed_finish_or_stop :
+  assert property (@(posedge clk) disable iff (!checking)
+    ra_restore |-> (finish && pass_failed) || stop_last);
+
+  finish_closes_stage :
+  assert property (@(posedge clk) disable iff (!checking)
+    finish && repair_en |-> ra_commit || ra_restore);
+
+  open_memory_fixed :
+  assert property (@(posedge clk) disable iff (!checking) stage_open |-> $stable(ra_mem));
+
+  closed_at_done :
+  assert property (@(posedge clk) disable iff (!checking) done |-> !stage_open);
 
   // ==========================================================================
   // Run end and results
@@ -269,10 +319,15 @@ bind mlb_mbist_seq mlb_mbist_seq_chk #(
   .ra_repairable(ra.repairable),
   .ra_clear     (ra.clear),
   .ra_load      (ra.load),
+  .ra_commit    (ra.commit),
+  .ra_restore   (ra.restore),
   .idle         (state == SEQ_IDLE),
   .pass_begin   (state == SEQ_PASS),
   .in_flight    (in_flight),
   .verify       (verify),
   .record_valid (record_valid),
-  .element_count(element_count)
+  .element_count(element_count),
+  .finish       (finish),
+  .pass_failed  (pass_failed),
+  .stop_last    (stop_last)
 );

@@ -73,6 +73,15 @@ def allocation_slots(repair, spare_rows, spare_cols):
 # ----------------------------------------------------------------------------
 # Repair registers
 # ----------------------------------------------------------------------------
+def index_width(data_width):
+    """CW, the stored width of a spare column's bit index: clog2(DW)."""
+    return (data_width - 1).bit_length()
+
+
+def copy_stage(stage):
+    return {"rows": list(stage["rows"]), "cols": list(stage["cols"])}
+
+
 class RepairModel:
     """Staging and active stages of every memory, the serial chain and the
     REPAIR_ROWS and REPAIR_COLS register layouts."""
@@ -81,6 +90,7 @@ class RepairModel:
         self.num_mems = num_mems
         self.addr_width = addr_width
         self.data_width = data_width
+        self.index_width = index_width(data_width)
         self.spare_rows = spare_rows
         self.spare_cols = spare_cols
         self.reset()
@@ -99,7 +109,7 @@ class RepairModel:
             for enable, addr in stage["rows"]:
                 bits += [(addr >> k) & 1 for k in range(self.addr_width)] + [enable]
             for enable, index in stage["cols"]:
-                bits += [(index >> k) & 1 for k in range(BIT_INDEX_WIDTH)] + [enable]
+                bits += [(index >> k) & 1 for k in range(self.index_width)] + [enable]
         return bits
 
     def set_chain(self, bits):
@@ -120,11 +130,11 @@ class RepairModel:
                 stage["rows"][slot] = (take(1), addr)
             stage["cols"] = [(0, 0)] * self.spare_cols
             for slot in range(self.spare_cols):
-                index = take(BIT_INDEX_WIDTH)
+                index = take(self.index_width)
                 stage["cols"][slot] = (take(1), index)
 
     def chain_length(self):
-        return self.num_mems * (self.spare_rows * (self.addr_width + 1) + self.spare_cols * (BIT_INDEX_WIDTH + 1))
+        return self.num_mems * (self.spare_rows * (self.addr_width + 1) + self.spare_cols * (self.index_width + 1))
 
     def repair_so(self):
         bits = self.chain()
@@ -132,14 +142,17 @@ class RepairModel:
 
     # one clk edge
     def step(self, shift=0, si=0, bist_active=0, index=0, write=0, wdata=0, apply=0,
-             mem=0, clear=0, load=0, alloc=None):
-        old = [dict(rows=list(s["rows"]), cols=list(s["cols"])) for s in self.staging]
+             mem=0, clear=0, load=0, commit=0, restore=0, alloc=None):
+        """Every copy takes the stages as they were before the edge. The
+        engine's strobes (clear, load, commit, restore) name memory mem and
+        come one at a time, only while the BIST runs."""
+        old_staging = [copy_stage(s) for s in self.staging]
+        old_active = [copy_stage(a) for a in self.active]
         if shift and not bist_active and self.chain_length():
             bits = self.chain()
             self.set_chain(bits[1:] + [si])
-        # A write replaces its fields after any shift of the same edge. Loads
-        # and clears come only while writes are refused, and they win.
-        if write and not load and not clear:
+        # a write replaces its fields after any shift of the same edge
+        if write:
             memory, kind = index >> 1, index & 1
             if memory < self.num_mems:
                 stage = self.staging[memory]
@@ -147,17 +160,18 @@ class RepairModel:
                     stage["rows"] = self.rows_from_word(wdata)
                 else:
                     stage["cols"] = self.cols_from_word(wdata)
-        new_active = [dict(rows=list(a["rows"]), cols=list(a["cols"])) for a in self.active]
         if apply:
-            new_active = [dict(rows=list(s["rows"]), cols=list(s["cols"])) for s in old]
-        if load and mem < self.num_mems:
-            rows, cols = alloc
-            self.staging[mem] = {"rows": list(rows), "cols": list(cols)}
-            new_active[mem] = {"rows": list(rows), "cols": list(cols)}
-        if clear and mem < self.num_mems:
-            self.staging[mem] = self.empty()
-            new_active[mem] = self.empty()
-        self.active = new_active
+            self.active = [copy_stage(s) for s in old_staging]
+        if mem < self.num_mems:
+            if clear:
+                self.active[mem] = self.empty()
+            if load:
+                rows, cols = alloc
+                self.active[mem] = {"rows": list(rows), "cols": list(cols)}
+            if commit:
+                self.staging[mem] = copy_stage(old_active[mem])
+            if restore:
+                self.active[mem] = copy_stage(old_staging[mem])
 
     def rows_from_word(self, word):
         mask = (1 << self.addr_width) - 1
@@ -165,7 +179,8 @@ class RepairModel:
                  (word >> (slot * ROW_ENTRY_WIDTH)) & mask) for slot in range(self.spare_rows)]
 
     def cols_from_word(self, word):
-        mask = (1 << BIT_INDEX_WIDTH) - 1
+        """Only the low CW bits of each index are kept."""
+        mask = (1 << self.index_width) - 1
         return [((word >> (slot * COL_ENTRY_WIDTH + COL_ENABLE)) & 1,
                  (word >> (slot * COL_ENTRY_WIDTH)) & mask) for slot in range(self.spare_cols)]
 
@@ -184,9 +199,13 @@ class RepairModel:
         return word
 
     def wdata_valid(self, index, word):
+        """A column write is refused when an enabled column names bit DW or
+        higher, judged on the whole six-bit field."""
         if index & 1 == 0:
             return 1
-        for enable, bit in self.cols_from_word(word):
+        for slot in range(self.spare_cols):
+            enable = (word >> (slot * COL_ENTRY_WIDTH + COL_ENABLE)) & 1
+            bit = (word >> (slot * COL_ENTRY_WIDTH)) & ((1 << BIT_INDEX_WIDTH) - 1)
             if enable and bit >= self.data_width:
                 return 0
         return 1

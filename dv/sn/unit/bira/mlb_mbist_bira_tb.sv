@@ -26,6 +26,8 @@ module mlb_mbist_bira_tb
   input logic [     DATA_WIDTH-1:0] fail_bits,
   input logic                       clear,
   input logic                       load,
+  input logic                       commit,
+  input logic                       restore,
 
   // allocations, setting s spare k at s * MAX_SPARES + k
   output logic [                   SETTINGS-1:0] done,
@@ -98,6 +100,8 @@ module mlb_mbist_bira_tb
     assign ra_if.fail_bits       = fail_bits;
     assign ra_if.clear           = clear;
     assign ra_if.load            = load;
+    assign ra_if.commit          = commit;
+    assign ra_if.restore         = restore;
 
     assign repair_if.index       = index;
     assign repair_if.write       = write;

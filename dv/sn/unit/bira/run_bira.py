@@ -37,7 +37,9 @@ TESTS = [
     "test_random_maps",
     "test_repair_registers",
     "test_repair_chain",
-    "test_repair_load_clear",
+    "test_repair_stage_outcomes",
+    "test_repair_meets",
+    "test_column_index_width",
     "test_repair_random",
 ]
 

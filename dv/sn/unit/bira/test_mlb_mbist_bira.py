@@ -29,6 +29,10 @@ INDEX_MASK = (1 << ref.BIT_INDEX_WIDTH) - 1
 REG_MASK = (1 << 32) - 1
 INDEX_COUNT = 8
 
+# stored width of a spare column's bit index, clog2(DW)
+COLUMN_INDEX_WIDTH = (DATA_WIDTH - 1).bit_length()
+COLUMN_INDEX_MASK = (1 << COLUMN_INDEX_WIDTH) - 1
+
 # cycles from pass_end to done, above the search of any build
 DONE_LIMIT = 100
 
@@ -138,8 +142,8 @@ class Bench:
 
     def idle(self):
         dut = self.dut
-        for name in ["pass_start", "pass_end", "fail_valid", "clear", "load", "write", "apply",
-                     "bist_active", "repair_shift", "repair_si"]:
+        for name in ["pass_start", "pass_end", "fail_valid", "clear", "load", "commit", "restore",
+                     "write", "apply", "bist_active", "repair_shift", "repair_si"]:
             getattr(dut, name).value = 0
         dut.mem.value = 0
         dut.fail_addr.value = 0
@@ -239,7 +243,7 @@ class Bench:
     # Repair registers, one clk cycle with the given inputs
     # ------------------------------------------------------------------------
     async def cycle(self, shift=0, si=0, bist_active=0, index=0, write=0, wdata=0, apply=0, mem=0, clear=0,
-                    load=0):
+                    load=0, commit=0, restore=0):
         dut = self.dut
         dut.repair_shift.value = shift
         dut.repair_si.value = si
@@ -251,13 +255,20 @@ class Bench:
         dut.mem.value = mem
         dut.clear.value = clear
         dut.load.value = load
+        dut.commit.value = commit
+        dut.restore.value = restore
         await FallingEdge(dut.clk)
         for setting, model in enumerate(self.models):
             model.step(shift=shift, si=si, bist_active=bist_active, index=index, write=write, wdata=wdata,
-                       apply=apply, mem=mem, clear=clear, load=load, alloc=self.allocations[setting])
+                       apply=apply, mem=mem, clear=clear, load=load, commit=commit, restore=restore,
+                       alloc=self.allocations[setting])
         self.check_registers(index, wdata, shift)
-        for name in ["repair_shift", "write", "apply", "clear", "load"]:
+        for name in ["repair_shift", "write", "apply", "clear", "load", "commit", "restore"]:
             getattr(dut, name).value = 0
+
+    async def strobe(self, mem, name):
+        """One engine strobe for memory mem while the BIST runs."""
+        await self.cycle(mem=mem, bist_active=1, index=2 * mem, **{name: 1})
 
     def check_registers(self, index, wdata, shift):
         dut = self.dut
@@ -539,9 +550,9 @@ async def test_repair_chain(dut):
         word = (1 << ref.ROW_ENABLE) | 1 if index % 2 == 0 else (1 << ref.COL_ENABLE) | 1
         await bench.cycle(index=index, write=1, wdata=word)
         ones = [position for position, bit in enumerate(model.chain()) if bit]
-        per_mem = 2 * (ADDR_WIDTH + 1) + 2 * (ref.BIT_INDEX_WIDTH + 1)
+        per_mem = 2 * (ADDR_WIDTH + 1) + 2 * (COLUMN_INDEX_WIDTH + 1)
         base = (index // 2) * per_mem + (0 if index % 2 == 0 else 2 * (ADDR_WIDTH + 1))
-        expected = [base, base + (ADDR_WIDTH if index % 2 == 0 else ref.BIT_INDEX_WIDTH)]
+        expected = [base, base + (ADDR_WIDTH if index % 2 == 0 else COLUMN_INDEX_WIDTH)]
         assert ones == expected, f"chain bits {ones}, expected {expected}"
         out = []
         for _ in range(model.chain_length()):
@@ -559,28 +570,211 @@ async def test_repair_chain(dut):
         await bench.cycle(shift=1, si=1, bist_active=1)
 
 
+# ----------------------------------------------------------------------------
+# Stage outcomes of a BIST run, stated from the datasheet rules
+# ----------------------------------------------------------------------------
+def padded(slots):
+    return list(slots) + [(0, 0)] * (MAX_SPARES - len(slots))
+
+
+def rows_word(slots):
+    word = 0
+    for slot, (enable, addr) in enumerate(slots):
+        word |= (enable << (slot * ref.ROW_ENTRY_WIDTH + ref.ROW_ENABLE)) | (addr << (slot * ref.ROW_ENTRY_WIDTH))
+    return word
+
+
+def cols_word(slots):
+    word = 0
+    for slot, (enable, bit) in enumerate(slots):
+        word |= (enable << (slot * ref.COL_ENTRY_WIDTH + ref.COL_ENABLE)) | (bit << (slot * ref.COL_ENTRY_WIDTH))
+    return word
+
+
+def valid_repair_words(rng):
+    """REPAIR_ROWS and REPAIR_COLS words that every setting takes."""
+    rows = [(rng.getrandbits(1), rng.randrange(WORDS)) for _ in range(MAX_SPARES)]
+    cols = [(rng.getrandbits(1), rng.randrange(DATA_WIDTH)) for _ in range(MAX_SPARES)]
+    return rows_word(rows), cols_word(cols)
+
+
+# Strobe sequence of every outcome after the clear at the test pass start,
+# and whether the run keeps the found repair (True), clears both stages
+# (None) or goes back to the staging stage it started with (False).
+OUTCOMES = {
+    "repaired": (["load", "commit"], True),
+    "good": (["commit"], None),
+    "unrepairable": (["restore"], False),
+    "fail after repair": (["load", "restore"], False),
+    "abort in the test pass": (["restore"], False),
+    "abort as the repair is found": (["restore"], False),
+    "abort in the verify pass": (["load", "restore"], False),
+}
+
+
 @cocotb.test()
-async def test_repair_load_clear(dut):
-    """Load and clear from the analysis per memory, both stages at once."""
+async def test_repair_stage_outcomes(dut):
+    """clear, load, commit and restore for every outcome of a memory's run:
+    the test pass sees a bare array, the verify pass the found repair, and
+    the run leaves the repair, both stages clear or the staging stage."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(71)
-    for trial in range(30):
-        fault_map = random_map(rng)
+    names = list(OUTCOMES)
+    for trial in range(4 * len(names)):
+        name = names[trial % len(names)]
+        strobes, keeps = OUTCOMES[name]
         mem = rng.randrange(REPAIR_MEMS)
+
+        # a previous repair in staging, applied or not
+        rows, cols = valid_repair_words(rng)
+        await bench.cycle(index=2 * mem, write=1, wdata=rows)
+        await bench.cycle(index=2 * mem + 1, write=1, wdata=cols)
+        if rng.random() < 0.6:
+            await bench.cycle(apply=1)
+        await bench.cycle(index=2 * mem)
+        previous = bench.read_ports()
+        staged = []
+        for setting, (spare_rows, spare_cols) in enumerate(SETTINGS):
+            model = bench.models[setting]
+            staged.append((model.rdata(2 * mem), model.rdata(2 * mem + 1),
+                           (padded(model.staging[mem]["rows"]), padded(model.staging[mem]["cols"]))))
+
+        # test pass on the bare array, with shifts ignored during the run
+        await bench.strobe(mem, "clear")
+        for setting in range(len(SETTINGS)):
+            ports = bench.read_ports()[setting][mem]
+            assert ports == ([(0, 0)] * MAX_SPARES, [(0, 0)] * MAX_SPARES), f"{name}: active stage not bare"
+        await bench.cycle(shift=1, si=1, bist_active=1, index=2 * mem + 1)
+        fault_map = random_map(rng)
         await bench.run_pass(fault_map, make_records(fault_map, rng), mem=mem)
-        await bench.cycle(mem=mem, load=1, bist_active=1)
-        await bench.cycle(index=2 * mem, bist_active=1)
-        await bench.cycle(index=2 * mem + 1, bist_active=1)
-        if trial % 4 == 3:
-            await bench.cycle(mem=rng.randrange(REPAIR_MEMS), clear=1, bist_active=1)
-        await bench.cycle(index=rng.randrange(INDEX_COUNT))
+        for step in strobes:
+            await bench.strobe(mem, step)
+            if step == "load":
+                for setting in range(len(SETTINGS)):
+                    row_slots, col_slots = bench.allocations[setting]
+                    assert bench.read_ports()[setting][mem] == (padded(row_slots), padded(col_slots)), (
+                        f"{name}: verify pass without the found repair")
+            await bench.cycle(bist_active=1, index=2 * mem + rng.getrandbits(1))
+
+        # what the run leaves in memory mem, and nothing in the others
+        for setting, (spare_rows, spare_cols) in enumerate(SETTINGS):
+            label = f"{name}, spares {spare_rows}R{spare_cols}C, memory {mem}"
+            if keeps is True:
+                row_slots, col_slots = bench.allocations[setting]
+                ports = (padded(row_slots), padded(col_slots))
+                words = (rows_word(row_slots), cols_word(col_slots))
+            elif keeps is None:
+                ports = ([(0, 0)] * MAX_SPARES, [(0, 0)] * MAX_SPARES)
+                words = (0, 0)
+            else:
+                ports = staged[setting][2]
+                words = staged[setting][:2]
+            assert bench.read_ports()[setting][mem] == ports, f"{label}: active stage {bench.read_ports()[setting][mem]}"
+            for kind in range(2):
+                await bench.cycle(index=2 * mem + kind)
+                seen = int(dut.rdata.value) >> (setting * 32) & REG_MASK
+                assert seen == words[kind], f"{label}: staging register {kind} {seen:#x}, expected {words[kind]:#x}"
+            for other in range(REPAIR_MEMS):
+                if other != mem:
+                    assert bench.read_ports()[setting][other] == previous[setting][other], (
+                        f"{label}: memory {other} changed")
+
+
+@cocotb.test()
+async def test_repair_meets(dut):
+    """An update in the cycle of a register write or a shift copies the
+    staging stage as it was before the write or the shift."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(73)
+    for trial in range(20):
+        mem = rng.randrange(REPAIR_MEMS)
+        kind = rng.getrandbits(1)
+        first = valid_repair_words(rng)[kind]
+        second = valid_repair_words(rng)[kind]
+        await bench.cycle(index=2 * mem + kind, write=1, wdata=first)
+        staged = [[(list(s["rows"]), list(s["cols"])) for s in model.staging] for model in bench.models]
+
+        # write and update together
+        await bench.cycle(index=2 * mem + kind, write=1, wdata=second, apply=1)
+        for setting, memories in enumerate(staged):
+            for m, (rows, cols) in enumerate(memories):
+                assert bench.read_ports()[setting][m] == (padded(rows), padded(cols)), (
+                    f"write and update: memory {m} took the written word")
+        seen = int(dut.rdata.value) >> (SETTINGS.index((2, 2)) * 32) & REG_MASK
+        assert seen == second, f"write and update: staging {seen:#x}, expected {second:#x}"
+
+        # shift and update together
+        staged = [[(list(s["rows"]), list(s["cols"])) for s in model.staging] for model in bench.models]
+        await bench.cycle(shift=1, si=rng.getrandbits(1), apply=1, index=2 * mem)
+        for setting, memories in enumerate(staged):
+            for m, (rows, cols) in enumerate(memories):
+                assert bench.read_ports()[setting][m] == (padded(rows), padded(cols)), (
+                    f"shift and update: memory {m} took the shifted stage")
+
+
+@cocotb.test()
+async def test_column_index_width(dut):
+    """Column indices are stored in clog2(DW) bits in the stages and the
+    chain, the chain has the datasheet length, and an enabled index of DW or
+    more is refused."""
+    bench = Bench(dut)
+    await bench.start()
+
+    # chain length: a single one shifted in reaches repair_so after exactly
+    # the chain length of each setting
+    lengths = [REPAIR_MEMS * (rows * (ADDR_WIDTH + 1) + cols * (COLUMN_INDEX_WIDTH + 1)) for rows, cols in SETTINGS]
+    if (ADDR_WIDTH, DATA_WIDTH, REPAIR_MEMS) == (10, 32, 2):
+        assert lengths[SETTINGS.index((2, 2))] == 68
+    longest = max(lengths)
+    for _ in range(longest + 2):
+        await bench.cycle(shift=1, si=0)
+    arrival = [None] * len(SETTINGS)
+    for shifts in range(longest + 2):
+        await bench.cycle(shift=1, si=int(shifts == 0))
+        so = int(dut.repair_so.value)
+        for setting in range(len(SETTINGS)):
+            if arrival[setting] is None and (so >> setting) & 1:
+                arrival[setting] = shifts
+    for setting, (rows, cols) in enumerate(SETTINGS):
+        expected = lengths[setting] - 1 if lengths[setting] else None
+        assert arrival[setting] == expected, (
+            f"spares {rows}R{cols}C: one bit reached repair_so after {arrival[setting]} shifts, chain "
+            f"{lengths[setting]} bits")
+
+    for mem in range(REPAIR_MEMS):
+        # an index past the stored width in a disabled column reads back cut
+        high = (1 << ref.BIT_INDEX_WIDTH) - 1
+        word = cols_word([(1, DATA_WIDTH - 1), (0, high)])
+        await bench.cycle(index=2 * mem + 1, write=1, wdata=word)
+        assert int(dut.wdata_valid.value) == (1 << len(SETTINGS)) - 1, "a disabled column's index was judged"
+        await bench.cycle(index=2 * mem + 1, apply=1)
+        for setting, (rows, cols) in enumerate(SETTINGS):
+            seen = int(dut.rdata.value) >> (setting * 32) & REG_MASK
+            expected = cols_word([(1, DATA_WIDTH - 1), (0, high & COLUMN_INDEX_MASK)][:cols])
+            assert seen == expected, f"spares {rows}R{cols}C: REPAIR_COLS {seen:#x}, expected {expected:#x}"
+            ports = bench.read_ports()[setting][mem][1]
+            assert ports == padded([(1, DATA_WIDTH - 1), (0, high & COLUMN_INDEX_MASK)][:cols])
+
+        # an enabled index of DW or more is refused where the column exists
+        for slot in range(MAX_SPARES):
+            for bit in sorted({DATA_WIDTH, high}):
+                if not DATA_WIDTH <= bit <= high:
+                    continue
+                entries = [(0, 0), (0, 0)]
+                entries[slot] = (1, bit)
+                await bench.cycle(index=2 * mem + 1, wdata=cols_word(entries))
+                for setting, (rows, cols) in enumerate(SETTINGS):
+                    valid = (int(dut.wdata_valid.value) >> setting) & 1
+                    assert valid == int(slot >= cols), (
+                        f"spares {rows}R{cols}C: index {bit} in column {slot}, wdata_valid {valid}")
 
 
 @cocotb.test()
 async def test_repair_random(dut):
-    """Random mixes of shifts, writes, APPLY, loads and clears against the
-    model every cycle, with resets in between."""
+    """Random mixes of shifts, writes, APPLY and the engine's stage strobes
+    against the model every cycle, with resets in between."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(79)
@@ -597,10 +791,9 @@ async def test_repair_random(dut):
                 await bench.cycle(index=index, write=1, wdata=random_register_word(rng, index))
             elif choice < 0.65:
                 await bench.cycle(apply=1, index=index, shift=int(rng.random() < 0.3), si=rng.getrandbits(1))
-            elif choice < 0.7:
-                await bench.cycle(mem=rng.randrange(4), load=1, bist_active=1, index=index)
-            elif choice < 0.74:
-                await bench.cycle(mem=rng.randrange(4), clear=1, bist_active=1, index=index)
+            elif choice < 0.78:
+                strobe = rng.choice(["clear", "load", "commit", "restore"])
+                await bench.cycle(mem=rng.randrange(4), bist_active=1, index=index, **{strobe: 1})
             else:
                 await bench.cycle(index=index, wdata=random_register_word(rng, index))
         if block % 2 == 1:

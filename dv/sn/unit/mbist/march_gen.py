@@ -233,3 +233,79 @@ def first_fail(results):
 
 def fail_count(outcome):
     return min(len(outcome.test_fails), FAIL_COUNT_MAX)
+
+
+# ----------------------------------------------------------------------------
+# Repair stages
+# ----------------------------------------------------------------------------
+# Strobes that the engine gives memory mem, each a one-cycle copy:
+# clear empties the active stage, load fills it with the found repair,
+# commit copies active into staging and restore copies staging into active.
+CLEAR = "clear"
+LOAD = "load"
+COMMIT = "commit"
+RESTORE = "restore"
+STROBES = [CLEAR, LOAD, COMMIT, RESTORE]
+
+BARE = "bare"
+
+
+def staged_token(mem):
+    """The staging stage that memory mem had when the run started."""
+    return ("staged", mem)
+
+
+def active_token(mem):
+    """The active stage that memory mem had when the run started."""
+    return ("active", mem)
+
+
+def found_token(mem):
+    """The repair that the analysis found for memory mem."""
+    return ("found", mem)
+
+
+class StageTracker:
+    """Symbolic stages of every memory, moved by the strobes as they are seen."""
+
+    def __init__(self, num_mems):
+        self.staging = {m: staged_token(m) for m in range(num_mems)}
+        self.active = {m: active_token(m) for m in range(num_mems)}
+
+    def strobe(self, kind, mem):
+        if kind == CLEAR:
+            self.active[mem] = BARE
+        elif kind == LOAD:
+            self.active[mem] = found_token(mem)
+        elif kind == COMMIT:
+            self.staging[mem] = self.active[mem]
+        else:
+            self.active[mem] = self.staging[mem]
+
+
+def stage_sequence(code, aborted_after_load=False):
+    """Strobes of one tested memory with REPAIR_EN. A memory stopped by ABORT
+    reads NOT_RUN and gets a restore, after the load if one was given."""
+    if code == GOOD:
+        return [CLEAR, COMMIT]
+    if code == REPAIRED:
+        return [CLEAR, LOAD, COMMIT]
+    if code == UNREPAIRABLE:
+        return [CLEAR, RESTORE]
+    if code == FAIL_AFTER_REPAIR:
+        return [CLEAR, LOAD, RESTORE]
+    return [CLEAR, LOAD, RESTORE] if aborted_after_load else [CLEAR, RESTORE]
+
+
+def stages_after(mem, code, tested, repair_en):
+    """(staging, active) that a run leaves in memory mem: a REPAIRED memory
+    keeps the found repair in both stages, a GOOD one has both clear, every
+    other tested memory goes back to its staging stage, and a memory that
+    was not tested, or a run without REPAIR_EN, leaves both untouched."""
+    if not repair_en or not tested:
+        return staged_token(mem), active_token(mem)
+    if code == REPAIRED:
+        return found_token(mem), found_token(mem)
+    if code == GOOD:
+        return BARE, BARE
+    return staged_token(mem), staged_token(mem)

@@ -40,6 +40,8 @@ module mlb_mbist_tb
   output logic [     DATA_WIDTH-1:0] ra_fail_bits,
   output logic                       ra_clear,
   output logic                       ra_load,
+  output logic                       ra_commit,
+  output logic                       ra_restore,
 
   // compare strobe, observed
   output logic                       cmp_valid,
@@ -96,10 +98,10 @@ module mlb_mbist_tb
   // ==========================================================================
   assign cfg_if.hold = hold;
   assign cfg_if.scan_active = 1'b0;
+  assign cfg_if.scan_enabled = 1'b0;
   assign cfg_if.clear = 1'b0;
   assign cfg_if.mode = 1'b0;
   assign cfg_if.settle = '0;
-  assign cfg_if.packet_words = '0;
   assign cfg_if.slice_offset = '0;
   assign cfg_if.busy = 1'b0;
   assign cfg_if.fail_event = 1'b0;
@@ -137,6 +139,8 @@ module mlb_mbist_tb
   assign ra_fail_bits = ra_if.fail_bits;
   assign ra_clear = ra_if.clear;
   assign ra_load = ra_if.load;
+  assign ra_commit = ra_if.commit;
+  assign ra_restore = ra_if.restore;
 
   assign cmp_valid = mem_if.cmp_valid;
   assign cmp_sel = mem_if.cmp_sel;
@@ -144,7 +148,7 @@ module mlb_mbist_tb
 
   // one flag for the testbench to poll every cycle
   assign activity = (|mem_en) || ra_pass_start || ra_pass_end || ra_fail_valid || ra_clear
-                    || ra_load || done || cmp_valid;
+                    || ra_load || ra_commit || ra_restore || done || cmp_valid;
 
   // ==========================================================================
   // Units under test

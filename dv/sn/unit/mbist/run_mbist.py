@@ -35,7 +35,8 @@ BUILDS = {
     "small": ({"NUM_MEMS": 1, "ADDR_WIDTH": 4, "DATA_WIDTH": 8, "READ_LATENCY": 1}, None),
     "words1k": (
         {"NUM_MEMS": 2, "ADDR_WIDTH": 10, "DATA_WIDTH": 32, "READ_LATENCY": 1},
-        ["test_march_c_minus_cycles", "test_stuck_at", "test_repair_outcomes"],
+        ["test_march_c_minus_cycles", "test_stuck_at", "test_repair_outcomes",
+         "test_repair_stages_memories"],
     ),
     "saturate": (
         {"NUM_MEMS": 1, "ADDR_WIDTH": 11, "DATA_WIDTH": 8, "READ_LATENCY": 2},

@@ -50,6 +50,9 @@ PROGRAM_EIGHT = mg.encode_program([
     (False, [mg.R0]),
 ])
 
+# every read expects the inverse of what was written
+PROGRAM_READ_FAILS = mg.encode_program([(False, [mg.W0]), (True, [mg.R1])])
+
 # a read of the inverse in every operation after the first write
 PROGRAM_ALL_FAIL = mg.encode_program([(False, [mg.W0])] + [(False, [mg.R1] * 6)] * 7)
 
@@ -71,6 +74,10 @@ class Bench:
 
     def clear_log(self):
         self.ops = []
+        self.op_stages = []
+        self.strobes = []
+        self.stages = mg.StageTracker(NUM_MEMS)
+        self.start_cycle = None
         self.compares = []
         self.records = []
         self.pass_starts = []
@@ -176,6 +183,15 @@ class Bench:
                 addr = (int(dut.mem_addr.value) >> (mem * ADDR_WIDTH)) & ADDR_MASK
                 data = (int(dut.mem_wdata.value) >> (mem * DATA_WIDTH)) & DATA_MASK
                 self.ops.append((cycle, mem, write, addr, data if write else None))
+                self.op_stages.append(self.stages.active[mem])
+
+            # a strobe changes the stages at the edge that ends its cycle
+            strobes = [kind for kind in mg.STROBES if int(getattr(dut, f"ra_{kind}").value)]
+            assert len(strobes) <= 1, f"cycle {cycle}: strobes {strobes} together"
+            if strobes:
+                mem = int(dut.ra_mem.value)
+                self.strobes.append((cycle, strobes[0], mem))
+                self.stages.strobe(strobes[0], mem)
             if int(dut.cmp_valid.value):
                 self.compares.append((cycle, int(dut.cmp_sel.value), int(dut.expected.value)))
             if int(dut.ra_fail_valid.value):
@@ -212,6 +228,7 @@ class Bench:
         dut.march.value = program
         dut.background.value = background
         dut.repair_en.value = int(repair_en)
+        self.start_cycle = self.now()
         if abort is not None:
             cocotb.start_soon(self._abort(abort))
         dut.start.value = 1
@@ -358,12 +375,64 @@ def check_results(bench, results):
     assert len(bench.dones) == 1, f"done pulses {bench.dones}"
 
 
+def check_stages(bench, results, repair_en, finished, stopped=None):
+    """Strobe order and timing, the stage each request saw, and the stages
+    the run leaves, against the datasheet's rules. finished lists the
+    memories that got a result, stopped the one an ABORT cut."""
+    done = bench.dones[0]
+    late = [strobe for strobe in bench.strobes if strobe[0] >= done]
+    assert not late, f"strobes at or after done {done}: {late}"
+    if not repair_en:
+        assert not bench.strobes, f"strobes without REPAIR_EN: {bench.strobes[:4]}"
+
+    # strobe sequence, memory by memory
+    expected = []
+    for mem in finished:
+        expected += [(kind, mem) for kind in mg.stage_sequence(results[mem].code)] if repair_en else []
+    if repair_en and stopped is not None:
+        loaded = any(kind == mg.LOAD and mem == stopped for _, kind, mem in bench.strobes)
+        expected += [(kind, stopped) for kind in mg.stage_sequence(mg.NOT_RUN, loaded)]
+    seen = [(kind, mem) for _, kind, mem in bench.strobes]
+    assert seen == expected, f"strobes {seen}, expected {expected}"
+
+    # the test pass sees the bare array and the verify pass the found repair
+    position = 0
+    for mem in sorted(results):
+        outcome = results[mem]
+        for phase, ops in (("test", outcome.test_ops), ("verify", outcome.verify_ops)):
+            want = (mg.BARE if phase == "test" else mg.found_token(mem)) if repair_en else mg.active_token(mem)
+            for index in range(len(ops)):
+                if position + index >= len(bench.ops):
+                    break
+                assert bench.op_stages[position + index] == want, (
+                    f"memory {mem} {phase} request {index}: active stage {bench.op_stages[position + index]}, "
+                    f"expected {want}")
+            position += len(ops)
+
+    # the last strobe of a memory follows its last fail record
+    for mem in list(finished) + ([stopped] if stopped is not None else []):
+        own = [strobe for strobe in bench.strobes if strobe[2] == mem]
+        requests = [op[0] for op in bench.ops if op[1] == mem]
+        if own and requests:
+            assert own[-1][0] > requests[-1] + RECORD_DELAY, (
+                f"memory {mem}: {own[-1][1]} at {own[-1][0]}, last request at {requests[-1]}")
+
+    # what the run leaves
+    tested = set(finished) | ({stopped} if stopped is not None else set())
+    for mem in range(NUM_MEMS):
+        code = results[mem].code if mem in finished else mg.NOT_RUN
+        want = mg.stages_after(mem, code, mem in tested, repair_en)
+        have = (bench.stages.staging[mem], bench.stages.active[mem])
+        assert have == want, f"memory {mem}: stages {have}, expected {want}"
+
+
 def check_run(bench, results, program=MARCH_C_MINUS, repair_en=False):
     check_order(bench, results)
     check_timing(bench, results, program)
     check_records(bench, results)
     check_analysis(bench, results, repair_en)
     check_results(bench, results)
+    check_stages(bench, results, repair_en, [m for m in sorted(results) if results[m].test_ops])
     last = max([bench.ops[-1][0] + RECORD_DELAY] + [r[0] for r in bench.records])
     assert bench.dones[0] > last, f"done at {bench.dones[0]} before the drain at {last}"
 
@@ -498,7 +567,7 @@ def after_mem_ops(mem, count):
     return lambda bench: sum(1 for op in bench.ops if op[1] == mem) >= count
 
 
-def check_abort(bench, full, finished):
+def check_abort(bench, full, finished, repair_en=False):
     """Requests form a prefix of the full run and stop after the abort cycle."""
     abort_cycle = bench.abort_cycle
     assert abort_cycle is not None
@@ -524,6 +593,16 @@ def check_abort(bench, full, finished):
             first = (mem, fails[0][1], fails[0][2])
         offset += len(outcome.test_ops) + len(outcome.verify_ops)
     assert bench.first() == first
+
+    # the memories whose test pass started, in order, the last one cut
+    started = [mem for _, mem, _ in bench.pass_starts]
+    tested = [mem for mem in sorted(full) if full[mem].test_ops]
+    assert started == tested[:len(started)], f"pass starts {started}"
+    assert started[:len(finished)] == list(finished), f"pass starts {started}, finished {finished}"
+    requested = sorted({op[1] for op in bench.ops})
+    assert set(requested) <= set(started), f"requests to {requested}, pass starts {started}"
+    stopped = started[-1] if len(started) > len(finished) else None
+    check_stages(bench, full, repair_en, finished, stopped)
 
 
 @cocotb.test()
@@ -577,7 +656,8 @@ async def test_abort_later_memory(dut):
 
 @cocotb.test()
 async def test_abort_repair(dut):
-    """ABORT in the verify pass, while the analysis works, and as it answers."""
+    """ABORT in the verify pass, while the analysis works, as it answers
+    with and without a repair, and in the cycle of the first pass start."""
     bench = await new_bench(dut)
     mem = 0
 
@@ -588,7 +668,7 @@ async def test_abort_repair(dut):
     bench.set_stuck(mem, 3, 0, 1)
     test_length = len(full[mem].test_ops)
     await bench.run(repair_en=True, abort=after_ops(test_length + 9))
-    check_abort(bench, full, finished=[])
+    check_abort(bench, full, finished=[], repair_en=True)
     assert bench.loads, "no repair load before the verify pass"
     bench.clear_faults()
 
@@ -600,23 +680,83 @@ async def test_abort_repair(dut):
     await bench.wipe()
     bench.set_stuck(mem, 3, 0, 1)
     await bench.run(repair_en=True, abort=lambda b: len(b.pass_ends) > 0)
-    check_abort(bench, full, finished=[])
+    check_abort(bench, full, finished=[], repair_en=True)
     assert not bench.loads
     bench.clear_faults()
     bench.analysis_delay = 3
+
+    def answering(b):
+        return b.answer_cycle is not None and b.now() == b.answer_cycle
 
     # in the cycle the last memory's analysis answers, its result stands
     await bench.wipe()
     select = 1
     full = bench.expect(select=select, repair_en=True)
-
-    def answering(b):
-        return b.answer_cycle is not None and b.now() == b.answer_cycle
-
     await bench.run(select=select, repair_en=True, abort=answering)
     assert bench.abort_cycle == bench.pass_ends[0][0] + bench.analysis_delay
-    check_abort(bench, full, finished=[mem])
+    check_abort(bench, full, finished=[mem], repair_en=True)
     assert bench.result(mem) == mg.GOOD
+
+    # in the cycle a repair is found: no load, NOT_RUN and a restore
+    await bench.wipe()
+    bench.set_stuck(mem, 3, 0, 1)
+    full = bench.expect(select=select, repair_en=True)
+    await bench.wipe()
+    bench.set_stuck(mem, 3, 0, 1)
+    await bench.run(select=select, repair_en=True, abort=answering)
+    assert bench.abort_cycle == bench.pass_ends[0][0] + bench.analysis_delay
+    check_abort(bench, full, finished=[], repair_en=True)
+    assert not bench.loads and bench.result(mem) == mg.NOT_RUN
+    bench.clear_faults()
+
+    # in the cycle of the first pass start, the memory is cleared and restored
+    await bench.wipe()
+    full = bench.expect(repair_en=True)
+    await bench.run(repair_en=True, abort=lambda b: b.now() == b.start_cycle + 1)
+    assert bench.pass_starts and bench.pass_starts[0][0] == bench.abort_cycle
+    check_abort(bench, full, finished=[], repair_en=True)
+    assert not bench.ops
+
+    # with the start, nothing is tested and no stage is touched
+    await bench.wipe()
+    await bench.run(repair_en=True, abort=lambda b: True)
+    check_abort(bench, full, finished=[], repair_en=True)
+    assert not bench.strobes
+
+
+@cocotb.test()
+async def test_repair_stages_memories(dut):
+    """REPAIR_EN over every memory of a run: one REPAIRED among GOOD ones,
+    then UNREPAIRABLE and FAIL_AFTER_REPAIR in turn, then an ABORT in a later
+    memory's verify pass."""
+    bench = await new_bench(dut)
+    mem = last_mem()
+    bench.set_stuck(mem, WORDS // 2, DATA_WIDTH - 1, 0)
+    await bench.run(repair_en=True, background=mg.CHECKERBOARD)
+    results = bench.expect(repair_en=True, background=mg.CHECKERBOARD)
+    check_run(bench, results, repair_en=True)
+    assert results[mem].code == mg.REPAIRED
+    bench.clear_faults()
+
+    # every read fails in both passes, so the answer alone decides the code
+    await bench.wipe()
+    bench.repairable = lambda m: m % 2 == 1
+    await bench.run(program=PROGRAM_READ_FAILS, repair_en=True)
+    results = bench.expect(program=PROGRAM_READ_FAILS, repair_en=True)
+    check_run(bench, results, PROGRAM_READ_FAILS, repair_en=True)
+    codes = [results[m].code for m in range(NUM_MEMS)]
+    assert codes == [mg.FAIL_AFTER_REPAIR if m % 2 else mg.UNREPAIRABLE for m in range(NUM_MEMS)], codes
+
+    if NUM_MEMS < 2:
+        return
+    await bench.wipe()
+    bench.repairable = lambda m: True
+    full = bench.expect(select=0b11, program=PROGRAM_READ_FAILS, repair_en=True)
+    verify_start = len(full[1].test_ops) + 3
+    await bench.run(select=0b11, program=PROGRAM_READ_FAILS, repair_en=True,
+                    abort=after_mem_ops(1, verify_start))
+    check_abort(bench, full, finished=[0], repair_en=True)
+    assert bench.result(0) == mg.FAIL_AFTER_REPAIR and bench.result(1) == mg.NOT_RUN
 
 
 @cocotb.test()
