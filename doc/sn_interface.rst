@@ -150,7 +150,8 @@ release both take effect two edges after the first edge that samples the
 new level. The first input word that the node takes after reset is the one
 sampled at the third rising edge of clk at which ``rst_n`` is high.
 ``sn_in_rst_n`` resets the input side of the bridge and is used only with
-IN_ASYNC = 1. The table gives the effect of each reset alone.
+IN_ASYNC = 1. It must be synchronous to ``sn_in_clk``, because the bridge
+samples it once to stop writing at the next edge. The table gives the effect of each reset alone.
 
 =============  ================================================================
 Reset          Effect
@@ -917,12 +918,14 @@ each reset alone.
 =====================  =====================================================
 Event                  Effect
 =====================  =====================================================
-sn_in_rst_n falls      The reset takes effect two ``sn_in_clk`` edges after
-                       the first edge that samples it low. Words sampled
-                       from then on are dropped. The clk side may pass on
-                       words written earlier for three more clk cycles and
-                       then stops, and the remaining words are lost. The
-                       clk side of the node keeps its state.
+sn_in_rst_n falls      Words sampled from the ``sn_in_clk`` edge after the
+                       first edge that samples it low are dropped, together
+                       with the rest of the packet then being written. The
+                       reset takes effect two ``sn_in_clk`` edges after
+                       that first edge. The clk side may pass on words
+                       written earlier for three more clk cycles and then
+                       stops, and the remaining words are lost. The clk
+                       side of the node keeps its state.
 sn_in_rst_n rises      The input takes words again at most 8 ``sn_in_clk``
                        cycles plus 6 clk cycles after the first
                        ``sn_in_clk`` edge that samples it high.

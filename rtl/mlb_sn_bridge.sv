@@ -67,6 +67,7 @@ module mlb_sn_bridge #(
 
   // write side, sn_in_clk
   logic                           write_rst_n;
+  logic                           reset_sample;
   write_state_e                   write_state;
   logic                           write_running;
   logic                           hold_seen;
@@ -104,6 +105,15 @@ module mlb_sn_bridge #(
     .rst_n_o(write_rst_n)
   );
 
+  // The synchronized reset stops writes two edges after the first low
+  // sample, so a packet starting at the edge between would lose all but its
+  // first word. This flop stops writes one edge earlier and sets the drop
+  // flag. It has no second stage, so its output must resolve within the
+  // write enable's slack.
+  always_ff @(posedge sn_in_clk) begin
+    reset_sample <= sn_in_rst_n;
+  end
+
   mlb_sync u_hold_sync (
     .clk    (sn_in_clk),
     .rst_n  (write_rst_n),
@@ -128,7 +138,7 @@ module mlb_sn_bridge #(
 
   // A word that meets a full FIFO drops the rest of its packet, and so does
   // every word after a reset until the next start of packet.
-  assign write_live = write_rst_n && write_running && !hold_seen;
+  assign write_live = write_rst_n && reset_sample && write_running && !hold_seen;
   assign write_word = write_live && sn_in_valid && (sn_in_sop || !write_drop);
   assign write_enable = write_word && !full;
   assign overflow = write_word && full;
@@ -145,6 +155,8 @@ module mlb_sn_bridge #(
             write_state <= WRITE_ACK;
             write_drop  <= 1'b1;
             write_mark  <= 1'b0;
+          end else if (!reset_sample) begin
+            write_drop <= 1'b1;
           end else if (overflow) begin
             write_drop <= 1'b1;
             write_mark <= 1'b1;

@@ -30,3 +30,8 @@ lint_off -rule PROCASSINIT -file "*/sva/mlb_*_chk.sv" -match "*'reset_held'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mlb_sn_top.sv" -match "*unused_scan*"
 lint_off -rule UNUSEDSIGNAL -file "*/mlb_sn_top.sv" -match "*unused_mbist*"
 
+
+// The bridge checker arms each clock domain on its own, so its write side
+// needs a second pair of arming flops from declared zeros.
+lint_off -rule PROCASSINIT -file "*/sva/mlb_sn_bridge_chk.sv" -match "*'write_armed'*"
+lint_off -rule PROCASSINIT -file "*/sva/mlb_sn_bridge_chk.sv" -match "*'write_reset_held'*"

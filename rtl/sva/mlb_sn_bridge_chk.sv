@@ -9,6 +9,7 @@ module mlb_sn_bridge_chk #(
   input logic                     sn_in_clk,
   input logic                     sn_in_rst_n,
   input logic                     write_rst_n,
+  input logic                     reset_sample,
   input logic [              1:0] write_state,
   input logic                     hold_seen,
   input logic                     write_drop,
@@ -41,6 +42,36 @@ module mlb_sn_bridge_chk #(
   localparam logic [1:0] READ_RUN = 2'b00;
   localparam logic [1:0] READ_HOLD = 2'b01;
   localparam logic [1:0] READ_DRAIN = 2'b10;
+
+  // ==========================================================================
+  // Arming
+  // ==========================================================================
+  // Each clock domain arms after two edges in a row with its own reset low,
+  // from declared zeros. In simulation both resets and every flop start from
+  // random values, and a spurious first edge can reach some flops only.
+  logic write_reset_held = 1'b0;
+  logic write_armed = 1'b0;
+  logic reset_held = 1'b0;
+  logic armed = 1'b0;
+  logic write_checking;
+  logic read_checking;
+
+  always_ff @(posedge sn_in_clk) begin
+    write_reset_held <= !write_rst_n;
+    if (!write_rst_n && write_reset_held) begin
+      write_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign write_checking = sn_in_rst_n && write_rst_n && write_armed;
+  assign read_checking  = rst_n && armed;
 
   // ==========================================================================
   // Helpers
@@ -134,7 +165,7 @@ module mlb_sn_bridge_chk #(
   default clocking @(posedge sn_in_clk);
   endclocking
 
-  default disable iff (!sn_in_rst_n || !write_rst_n);
+  default disable iff (!write_checking);
 
   // pointer steps
   mlb_sn_bridge_write_gray_step :
@@ -154,6 +185,13 @@ module mlb_sn_bridge_chk #(
 
   mlb_sn_bridge_write_running_only :
   assert property (write_enable |-> write_running && !hold_seen);
+
+  // a reset sample stops writes and drops the rest of the packet
+  mlb_sn_bridge_write_stops_on_sample :
+  assert property (write_enable |-> reset_sample);
+
+  mlb_sn_bridge_drop_on_sample :
+  assert property (!reset_sample && write_running && !hold_seen |=> write_drop);
 
   mlb_sn_bridge_write_ack_empty :
   assert property (write_state == WRITE_ACK |-> write_pointer == '0);
@@ -193,57 +231,57 @@ module mlb_sn_bridge_chk #(
   // ==========================================================================
   // pointer steps
   mlb_sn_bridge_read_gray_step :
-  assert property (@(posedge clk) disable iff (!rst_n) read_enable_last |-> read_pointer == read_next);
+  assert property (@(posedge clk) disable iff (!read_checking) read_enable_last |-> read_pointer == read_next);
 
   mlb_sn_bridge_read_pointer_still :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     !read_enable_last && !read_cleared |-> read_pointer == read_pointer_last);
 
   mlb_sn_bridge_read_one_bit :
-  assert property (@(posedge clk) disable iff (!rst_n) read_one_flip || read_pointer == '0);
+  assert property (@(posedge clk) disable iff (!read_checking) read_one_flip || read_pointer == '0);
 
   mlb_sn_bridge_read_clear_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     read_cleared && read_pointer_last != '0 |-> !write_running);
 
   mlb_sn_bridge_read_running_only :
-  assert property (@(posedge clk) read_enable |-> rst_n && read_running);
+  assert property (@(posedge clk) disable iff (!armed) read_enable |-> rst_n && read_running);
 
   // FIFO fill
   mlb_sn_bridge_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read_enable |-> fill >= 1);
+  assert property (@(posedge clk) disable iff (!read_checking) read_enable |-> fill >= 1);
 
   mlb_sn_bridge_read_view_lags :
-  assert property (@(posedge clk) disable iff (!rst_n) both_running |-> read_fill_seen <= fill);
+  assert property (@(posedge clk) disable iff (!read_checking) both_running |-> read_fill_seen <= fill);
 
   mlb_sn_bridge_write_view_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     read_state_last == READ_RUN && read_running |-> write_view_step <= DEPTH);
 
   // reset handshake
   mlb_sn_bridge_hold_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     read_state == READ_HOLD && !(ack_seen && !request_seen) |=> read_state == READ_HOLD);
 
   mlb_sn_bridge_drain_until_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     read_state == READ_DRAIN && ack_seen |=> read_state == READ_DRAIN);
 
   mlb_sn_bridge_reset_holds :
-  assert property (@(posedge clk) !rst_n |=> read_state == READ_HOLD);
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> read_state == READ_HOLD);
 
   mlb_sn_bridge_read_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!read_checking)
     read_state inside {READ_RUN, READ_HOLD, READ_DRAIN});
 
   // ==========================================================================
   // Output word
   // ==========================================================================
   mlb_sn_bridge_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !bus_valid);
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !bus_valid);
 
   mlb_sn_bridge_mark_out_on_sop :
-  assert property (@(posedge clk) bus_valid && bus_mark |-> bus_sop);
+  assert property (@(posedge clk) disable iff (!armed) bus_valid && bus_mark |-> bus_sop);
 
 endmodule
 
@@ -253,6 +291,7 @@ bind mlb_sn_bridge mlb_sn_bridge_chk #(
   .sn_in_clk         (sn_in_clk),
   .sn_in_rst_n       (sn_in_rst_n),
   .write_rst_n       (write_rst_n),
+  .reset_sample      (reset_sample),
   .write_state       (write_state),
   .hold_seen         (hold_seen),
   .write_drop        (write_drop),

@@ -488,6 +488,64 @@ async def test_write_reset_one_cycle(dut):
     await write_reset_run(dut, FASTER_PERIOD_PS, 800, 209, False, 1)
 
 
+async def packet_after_short_reset(dut, in_period, offset, seed):
+    """Packets starting from the edge after sn_in_rst_n is first sampled low.
+
+    Such a packet starts before the input takes words again, so it must
+    arrive whole or not at all, also when the reset is only one cycle long.
+    """
+    rng = random.Random(seed)
+    bridge = Bridge(dut, in_period, offset)
+    await bridge.start()
+    gap = bridge.min_gap()
+    errors = []
+    trials = 0
+    for low_cycles in (1, 2):
+        for start in range(1, low_cycles + 3):
+            for _ in range(4):
+                await bridge.random_traffic(rng, 2)
+                await bridge.idle(rng.randint(0, 3))
+                words = bridge.new_packet(4)
+                cycles = {start + position * (gap + 1): word for position, word in enumerate(words)}
+                for cycle in range(max(cycles) + 1):
+                    reset_low = cycle < low_cycles
+                    if cycle in cycles:
+                        sop, data, packet, position = cycles[cycle]
+                        await bridge.cycle(1, int(sop), data, packet, position, reset_low=reset_low)
+                    else:
+                        await bridge.cycle(reset_low=reset_low)
+                await bridge.settle()
+                after = bridge.new_packet(3)
+                await bridge.send(after, gap=gap)
+                await bridge.settle()
+                delivered = {word.data for word in bridge.received}
+                count = sum(data in delivered for _, data, _, _ in words)
+                if count not in (0, len(words)):
+                    errors.append(
+                        f"reset low {low_cycles} cycles from {bridge.in_low_edge} ps, packet from"
+                        f" cycle {start}: {count} of {len(words)} words arrived"
+                    )
+                if not all(data in delivered for _, data, _, _ in after):
+                    errors.append(f"packet after the reset from {bridge.in_low_edge} ps lost words")
+                bridge.in_low_edge = None
+                bridge.in_high_edge = None
+                trials += 1
+    matched, order_errors = match(bridge.sent, bridge.received)
+    errors += order_errors + check_order(matched)
+    dut._log.info(f"{trials} packets placed after short input resets")
+    report(errors, f"packet after a short input reset, input period {in_period} ps")
+
+
+@cocotb.test()
+async def test_write_reset_packet_not_cut(dut):
+    await packet_after_short_reset(dut, 4375, 700, 211)
+
+
+@cocotb.test()
+async def test_write_reset_packet_not_cut_fast(dut):
+    await packet_after_short_reset(dut, 1875, 300, 212)
+
+
 @cocotb.test()
 async def test_read_reset_mid_packet(dut):
     await read_reset_run(dut, SLOW_PERIOD_PS, 600, 204, True, 6)
