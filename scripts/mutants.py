@@ -22,7 +22,7 @@ MAX_JOBS = 2
 TIMEOUT_SECONDS = 600
 
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "runner", "build", "test", "state")
-TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under build/mutants, "
+TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under {work}, "
               "never in the product RTL.")
 
 # =============================================================================
@@ -100,7 +100,7 @@ SN_UNITS = {
 }
 
 SN_BENCH = {
-    "mlb_sn_bridge":    ("dv/sn/unit/bridge/run_bridge.py", "default"),
+    "mlb_sn_bridge":    ("dv/sn/unit/bridge/run_bridge.py", "w16"),
     "mlb_sn_link":      ("dv/sn/tests/run_sn_tests.py", "default"),
     "mlb_sn_regs":      ("dv/sn/tests/run_sn_tests.py", "default"),
     "mlb_sn_scan":      ("dv/sn/tests/run_sn_tests.py", "default"),
@@ -111,7 +111,35 @@ SN_BENCH = {
     "mlb_mbist_repair": ("dv/sn/unit/bira/run_bira.py", "default"),
 }
 
-SN_DATA_SIGNALS = {}
+SN_DATA_SIGNALS = {
+    "rtl/mlb_sn_bridge.sv": {"memory", "out_entry", "bus.data"},
+    "rtl/mlb_sn_link.sv": {"addr", "data", "ctl.addr", "ctl.wdata", "scan.word", "held_word", "read_word",
+                           "out_word", "sn_out_data"},
+    "rtl/mlb_sn_regs.sv": {"read_word", "read_data", "ctl.rdata", "operations", "write_mode", "write_settle",
+                           "write_words", "write_offset", "scan_mode_bit", "settle", "packet_words",
+                           "slice_offset", "select", "background", "repair_enable", "elements", "march",
+                           "cfg.mode", "cfg.settle", "cfg.slice_offset", "ctl.packet_words", "mbist.select",
+                           "mbist.background", "mbist.repair_en", "mbist.march", "repair.index",
+                           "repair.wdata"},
+    "rtl/mlb_sn_scan.sv": {"result", "rotate_in", "word_rotated", "scan_in_next", "expect_next", "fail_next",
+                           "scan_in_slice", "fail_slice", "core_scan_in", "held", "tails", "tails_held",
+                           "tails_slots", "tails_joined", "bits_next", "unload_bits", "link.unload_bits",
+                           "first_fail", "fail_channels", "cfg.first_fail", "cfg.fail_channels"},
+    "rtl/mlb_sn_occ.sv": set(),
+    "rtl/mlb_mbist_seq.sv": {"odd_bits", "element_word", "flip", "flip_pipe", "column_bits", "mem.addr",
+                             "mem.wdata", "mem.expected", "record_bits", "record_addr", "ra.fail_addr",
+                             "ra.fail_bits", "first_mem", "first_addr", "first_bits", "mbist.first_mem",
+                             "mbist.first_addr", "mbist.first_bits"},
+    "rtl/mlb_mbist_collar.sv": {"func_rdata", "mem_addr", "mem_wdata", "read_data", "fail_bits"},
+    "rtl/mlb_mbist_bira.sv": {"low", "high", "rest", "bits_low", "bits_high", "record_addr", "record_low",
+                              "record_high", "operand_addr", "operand_col", "entry_addr", "entry_col",
+                              "list_addr", "list_col", "addr_q", "col_q", "index_q", "row_addr", "col_index",
+                              "sorted_row_addr", "sorted_col_index", "best_row_addr", "best_col_index",
+                              "ra.row_addr", "ra.col_index"},
+    "rtl/mlb_mbist_repair.sv": {"staging", "active", "alloc_image", "write_image", "fill_image", "shifted",
+                                "read_parts", "rows_read", "cols_read", "rows_q", "cols_q", "active_q",
+                                "stage", "regs.rdata", "repair_so", "row_addr", "col_idx"},
+}
 
 BLOCKS = {
     "lbist": ("mutants.tsv", "mutants", LBIST_UNITS, LBIST_BENCH, LBIST_DATA_SIGNALS),
@@ -337,7 +365,8 @@ def read_table():
 def append_rows(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     if not TABLE.exists():
-        TABLE.write_text(TABLE_NOTE + "\n" + "\t".join(COLUMNS) + "\n")
+        note = TABLE_NOTE.format(work=WORK.relative_to(ROOT))
+        TABLE.write_text(note + "\n" + "\t".join(COLUMNS) + "\n")
     with TABLE.open("a") as handle:
         for row in rows:
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
@@ -428,9 +457,10 @@ def draw(args):
                 next_id += 1
 
     append_rows(new_rows)
-    print(f"{'unit':10} {'logic':>5} {'rows':>4} {'control':>7}")
+    width = max([10] + [len(unit) for unit in args.units])
+    print(f"{'unit':{width}} {'logic':>5} {'rows':>4} {'control':>7}")
     for unit in args.units:
-        print(f"{unit:10} {logic_count[unit]:5} {share[unit]:4} {control[unit]:7}")
+        print(f"{unit:{width}} {logic_count[unit]:5} {share[unit]:4} {control[unit]:7}")
     print(f"appended {len(new_rows)} rows to {TABLE}")
 
 
@@ -637,14 +667,15 @@ def run(args):
     # summary
     summary = WORK / "results.tsv"
     print()
-    print(f"{'id':>3}  {'unit':9} {'class':7} {'operator':17} {'test':36} {'state':8} {'result'}")
+    width = max([9] + [len(row["unit"]) for row in rows])
+    print(f"{'id':>3}  {'unit':{width}} {'class':7} {'operator':17} {'test':36} {'state':8} {'result'}")
     failing = []
     with summary.open("w") as handle:
         handle.write("id\tunit\tclass\toperator\ttest\tstate\tresult\n")
         for row in rows:
             outcome, _ = results[row["id"]]
             state = row["state"].split(":")[0]
-            print(f"{row['id']:>3}  {row['unit']:9} {row['class']:7} {row['operator']:17} "
+            print(f"{row['id']:>3}  {row['unit']:{width}} {row['class']:7} {row['operator']:17} "
                   f"{row['test']:36} {state:8} {outcome}")
             handle.write("\t".join([row["id"], row["unit"], row["class"], row["operator"], row["test"],
                                     state, outcome]) + "\n")
@@ -655,6 +686,56 @@ def run(args):
     if failing:
         print(f"active mutants not killed: {', '.join(failing)}")
     return 1 if failing else 0
+
+
+# =============================================================================
+# Equivalence
+# =============================================================================
+# A survivor that no test can kill is compared with the product RTL by eqy,
+# at the top level and parameters given, from the planted copy of the tree.
+# eqy also compares every internal net of the same name, so the nets that
+# the fault changes by design are left unmatched with --nomatch.
+
+def file_list(tree, list_path):
+    lines = (line.split("//", 1)[0].strip() for line in (tree / list_path).read_text().splitlines())
+    return [str(tree / line) for line in lines if line]
+
+
+def slang_script(tree, args):
+    overrides = " ".join(f"-G {value}" for value in args.param)
+    files = " ".join(file_list(tree, args.list))
+    return f"read_slang --top {args.top} {overrides} {files}\nprep -flatten -top {args.top}\n"
+
+
+def equiv(args):
+    rows = [row for row in read_table() if int(row["id"]) == args.id]
+    if not rows:
+        raise SystemExit(f"no row {args.id}")
+    tree = WORK / f"equiv_{args.id}"
+    copy_tree(tree)
+    problem = plant(rows[0], tree)
+    if problem:
+        raise SystemExit(f"row {args.id}: {problem}")
+
+    config = tree / "mutant.eqy"
+    unmatched = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in args.nomatch)
+    config.write_text("[gold]\n" + slang_script(ROOT, args) + "\n[gate]\n" + slang_script(tree, args)
+                      + "\n[match *]\n" + unmatched + "\n[strategy sat]\nuse sat\ndepth 10\n")
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", str(tree / "eqy"), str(config)], cwd=tree, env=env,
+                                capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        print(f"row {args.id}: eqy timed out")
+        return 1
+    (tree / "eqy.log").write_text(result.stdout + result.stderr)
+    params = ", ".join(args.param) or "default parameters"
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        print(f"row {args.id}: equivalent at {args.top} with {params} (eqy)")
+        return 0
+    print(result.stdout[-3000:] + result.stderr[-2000:])
+    print(f"row {args.id}: not proved equivalent at {args.top} with {params}")
+    return 1
 
 
 # =============================================================================
@@ -676,11 +757,20 @@ def main():
     run_parser.add_argument("--id", type=int, help="only this row")
     run_parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants run at once, at most 2")
 
+    equiv_parser = commands.add_parser("equiv", help="prove one row equivalent with eqy")
+    equiv_parser.add_argument("--id", type=int, required=True, help="row to prove")
+    equiv_parser.add_argument("--top", required=True, help="top module of the proof")
+    equiv_parser.add_argument("--list", required=True, help="file list of the design, from the root")
+    equiv_parser.add_argument("--param", action="append", default=[], help="parameter override, NAME=VALUE")
+    equiv_parser.add_argument("--nomatch", action="append", default=[], help="internal net left unmatched")
+
     args = parser.parse_args()
     select_block(args.block)
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "equiv":
+        return equiv(args)
     return run(args)
 
 
