@@ -824,8 +824,10 @@ cases:
 * APPLY runs the entry, copies every staging stage into its active stage
   and runs the exit.
 
-A ``repair_update`` at any other time, also during APPLY, is ignored and
-sets STATUS.REPAIR_STRAY.
+A ``repair_update`` at any other time, also during APPLY's entry and copy,
+is ignored and sets STATUS.REPAIR_STRAY. APPLY's exit is an exit like any
+other. A repair_update that stays high for several edges counts at each
+of them.
 
 Serial repair chain
 -------------------

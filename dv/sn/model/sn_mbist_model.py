@@ -8,10 +8,11 @@ from itertools import combinations
 
 __all__ = [
     "Element", "Fail", "Fault", "MemoryModel", "Operation", "PassResult", "Repair", "RepairStage",
-    "RunResult", "background_word", "brute_force_repair", "chain_bits", "chain_length", "decode_program",
-    "encode_element", "encode_program", "failing_cells", "first_fail_words", "fails_words", "mbist_ctrl_word",
-    "mbist_result_word", "operation_count", "operations", "pass_cycle_limit", "random_fault_map",
-    "repair_cols_word", "repair_reference", "repair_rows_word", "run_pass", "simulate_run",
+    "RunResult", "background_word", "brute_force_repair", "chain_bits", "chain_length", "cols_mask",
+    "column_index_width", "decode_program", "encode_element", "encode_program", "failing_cells",
+    "first_fail_words", "fails_words", "mbist_ctrl_word", "mbist_result_word", "operation_count", "operations",
+    "pass_cycle_limit", "random_fault_map", "repair_cols_word", "repair_reference", "repair_rows_word",
+    "run_pass", "simulate_run", "stage_from_words", "stages_from_chain",
 ]
 
 
@@ -62,7 +63,7 @@ MAX_OPERATIONS  = 6
 FAIL_COUNT_MAX  = 0xFFFF
 MAX_MEMS        = 4
 ROW_ADDR_BITS   = 14
-COL_INDEX_BITS  = 6
+COL_FIELD_BITS  = 6
 
 # Reset program, March C-
 MARCH_C_MINUS = (0x200C1002, 0xA00C2009, 0x1000A009, 0x00000000)
@@ -340,30 +341,47 @@ def repair_cols_word(stage):
     return word
 
 
-def stage_from_words(rows_word, cols_word, addr_width, spare_rows, spare_cols):
-    """Staging stage that a taken register write leaves."""
+def column_index_width(data_width):
+    """CW = clog2(DW), the index bits a column entry holds."""
+    return max(1, (data_width - 1).bit_length())
+
+
+def cols_mask(data_width, spare_cols):
+    """REPAIR_COLS bits that a taken write keeps; index bits at and above CW read zero."""
+    index_mask = (1 << column_index_width(data_width)) - 1
+    mask = 0
+    for c in range(spare_cols):
+        mask |= (1 << (8 * c + 7)) | (index_mask << (8 * c))
+    return mask
+
+
+def stage_from_words(rows_word, cols_word, addr_width, data_width, spare_rows, spare_cols):
+    """Stage that REPAIR_ROWS and REPAIR_COLS words describe."""
+    index_mask = (1 << column_index_width(data_width)) - 1
     rows = tuple(((rows_word >> (16 * r + 15)) & 1, (rows_word >> (16 * r)) & ((1 << addr_width) - 1))
                  for r in range(spare_rows))
-    cols = tuple(((cols_word >> (8 * c + 7)) & 1, (cols_word >> (8 * c)) & 0x3F) for c in range(spare_cols))
+    cols = tuple(((cols_word >> (8 * c + 7)) & 1, (cols_word >> (8 * c)) & index_mask) for c in range(spare_cols))
     return RepairStage(rows, cols)
 
 
-def chain_length(num_mems, addr_width, spare_rows, spare_cols):
-    return num_mems * (spare_rows * (addr_width + 1) + spare_cols * (COL_INDEX_BITS + 1))
+def chain_length(num_mems, addr_width, data_width, spare_rows, spare_cols):
+    return num_mems * (spare_rows * (addr_width + 1) + spare_cols * (column_index_width(data_width) + 1))
 
 
-def chain_bits(stages, addr_width):
-    """Chain contents, element 0 nearest repair_so."""
+def chain_bits(stages, addr_width, data_width):
+    """Chain contents from bit 0, the bit that repair_so shows."""
+    index_width = column_index_width(data_width)
     bits = []
     for stage in stages:
         for enable, addr in stage.rows:
             bits += [(addr >> k) & 1 for k in range(addr_width)] + [enable]
         for enable, index in stage.cols:
-            bits += [(index >> k) & 1 for k in range(COL_INDEX_BITS)] + [enable]
+            bits += [(index >> k) & 1 for k in range(index_width)] + [enable]
     return bits
 
 
-def stages_from_chain(bits, addr_width, spare_rows, spare_cols):
+def stages_from_chain(bits, addr_width, data_width, spare_rows, spare_cols):
+    index_width = column_index_width(data_width)
     stages = []
     position = 0
 
@@ -376,7 +394,7 @@ def stages_from_chain(bits, addr_width, spare_rows, spare_cols):
 
     while position < len(bits):
         rows = tuple(take(addr_width) for _ in range(spare_rows))
-        cols = tuple(take(COL_INDEX_BITS) for _ in range(spare_cols))
+        cols = tuple(take(index_width) for _ in range(spare_cols))
         stages.append(RepairStage(rows, cols))
     return stages
 
@@ -648,6 +666,7 @@ class RunResult:
     verify_passes: list
     repairs: list  # Repair, or None
     stages: list  # active stage of every memory after the run
+    staging: list  # staging stage of every memory after the run
     aborted: bool
     passed: bool
     failed: bool
@@ -658,13 +677,16 @@ class RunResult:
         return (test.requests if test else []) + (verify.requests if verify else [])
 
 
-def simulate_run(memories, select, background, repair_en, elements, limits=None):
+def simulate_run(memories, select, background, repair_en, elements, limits=None, staging=None):
     """One BIST run over the memories, each a MemoryModel with its active stage set.
 
-    limits gives, per memory, how many requests the engine issued before an
-    abort. A memory that did not get every request of its passes is NOT_RUN.
+    staging gives the staging stage of every memory before the run, by
+    default equal to its active stage. limits gives, per memory, how many
+    requests the engine issued before an abort. A memory that did not get
+    every request of its passes is NOT_RUN.
     """
     num_mems = len(memories)
+    staging = list(staging) if staging is not None else [m.stage for m in memories]
     codes = [NOT_RUN] * num_mems
     counts = [0] * num_mems
     test_passes = [None] * num_mems
@@ -684,10 +706,11 @@ def simulate_run(memories, select, background, repair_en, elements, limits=None)
             # stopped before its first request, its stages untouched
             aborted = True
             continue
+        empty = RepairStage.empty(memory.spare_rows, memory.spare_cols)
         if repair_en:
-            memory.stage = RepairStage.empty(memory.spare_rows, memory.spare_cols)
+            memory.stage = empty
 
-        # Test pass
+        # Test pass on the bare array
         test = run_pass(memory, elements, background, budget)
         test_passes[mem] = test
         counts[mem] = min(len(test.fails), FAIL_COUNT_MAX)
@@ -695,29 +718,36 @@ def simulate_run(memories, select, background, repair_en, elements, limits=None)
             first = (mem, test.fails[0].addr, test.fails[0].bits)
         if not test.complete:
             aborted = True
-            continue
-        if not test.fails:
+        elif not test.fails:
             codes[mem] = GOOD
-            continue
-        if not repair_en:
+            if repair_en:
+                staging[mem] = empty
+        elif not repair_en:
             codes[mem] = FAIL
+        else:
+            repairs[mem] = repair_reference(failing_cells(test.fails), memory.spare_rows, memory.spare_cols)
+            if repairs[mem] is None:
+                codes[mem] = UNREPAIRABLE
+        if aborted or codes[mem] != NOT_RUN:
+            if repair_en and codes[mem] != GOOD:
+                memory.stage = staging[mem]
             continue
-        repair = repair_reference(failing_cells(test.fails), memory.spare_rows, memory.spare_cols)
-        repairs[mem] = repair
-        if repair is None:
-            codes[mem] = UNREPAIRABLE
-            continue
-        memory.stage = RepairStage.from_repair(repair, memory.spare_rows, memory.spare_cols)
 
-        # Verify pass with the repair applied
+        # Verify pass with the repair in the active stage
+        memory.stage = RepairStage.from_repair(repairs[mem], memory.spare_rows, memory.spare_cols)
         if budget is not None:
             budget -= len(test.requests)
         verify = run_pass(memory, elements, background, budget)
         verify_passes[mem] = verify
         if not verify.complete:
             aborted = True
-            continue
-        codes[mem] = FAIL_AFTER_REPAIR if verify.fails else REPAIRED
+            memory.stage = staging[mem]
+        elif verify.fails:
+            codes[mem] = FAIL_AFTER_REPAIR
+            memory.stage = staging[mem]
+        else:
+            codes[mem] = REPAIRED
+            staging[mem] = memory.stage
 
     if limits is not None:
         for mem in range(num_mems):
@@ -729,7 +759,7 @@ def simulate_run(memories, select, background, repair_en, elements, limits=None)
     passed = not aborted and all(codes[m] in (GOOD, REPAIRED) for m in selected)
     return RunResult(codes=codes, fail_counts=counts, first=first, test_passes=test_passes,
                      verify_passes=verify_passes, repairs=repairs, stages=[m.stage for m in memories],
-                     aborted=aborted, passed=passed, failed=not aborted and not passed)
+                     staging=staging, aborted=aborted, passed=passed, failed=not aborted and not passed)
 
 
 # =============================================================================

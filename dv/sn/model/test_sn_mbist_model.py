@@ -371,11 +371,82 @@ def test_fail_after_repair_from_a_spare_row_cell():
     assert result.verify_passes[0].fails and result.fail_counts[0] == len(result.test_passes[0].fails)
 
 
-def test_repair_en_clears_the_stage_of_a_good_memory():
+def test_repair_en_clears_both_stages_of_a_good_memory():
     memories = two_memories()
     memories[0].stage = RepairStage(((1, 4), (0, 0)), ((0, 0), (0, 0)))
     result = simulate_run(memories, 0b01, mb.SOLID, True, MARCH_C)
-    assert result.codes[0] == mb.GOOD and result.stages[0] == RepairStage.empty(2, 2)
+    assert result.codes[0] == mb.GOOD
+    assert result.stages[0] == result.staging[0] == RepairStage.empty(2, 2)
+
+
+PREVIOUS = RepairStage(((1, 12), (0, 0)), ((1, 6), (0, 0)))
+WRITTEN = RepairStage(((0, 0), (1, 3)), ((0, 0), (1, 2)))
+
+
+def run_with_stages(faults, active, staging, repair_en=True, limits=None, background=mb.SOLID):
+    memories = two_memories(faults)
+    memories[0].stage = active
+    return simulate_run(memories, 0b01, background, repair_en, MARCH_C, limits=limits,
+                        staging=[staging, RepairStage.empty(2, 2)])
+
+
+def test_repaired_copies_the_repair_into_staging():
+    result = run_with_stages([mb.stuck_at(9, 4, 0)], PREVIOUS, PREVIOUS)
+    assert result.codes[0] == mb.REPAIRED
+    repaired = RepairStage(((1, 9), (0, 0)), ((0, 0), (0, 0)))
+    assert result.stages[0] == result.staging[0] == repaired
+    # the test pass saw the bare array, so the fault showed despite row 12 and column 6
+    assert result.test_passes[0].fails and not result.verify_passes[0].fails
+
+
+def test_test_pass_sees_the_bare_array():
+    # the old repair would hide the fault, so a test pass on it would pass
+    hidden = [mb.stuck_at(12, 0, 1)]
+    result = run_with_stages(hidden, PREVIOUS, PREVIOUS)
+    assert result.codes[0] == mb.REPAIRED and result.test_passes[0].fails
+    result = run_with_stages(hidden, PREVIOUS, PREVIOUS, repair_en=False)
+    assert result.codes[0] == mb.GOOD
+
+
+@pytest.mark.parametrize("active", [PREVIOUS, RepairStage.empty(2, 2)])
+def test_unrepairable_restores_active_from_staging(active):
+    faults = [mb.stuck_at(a, a % 8, 1) for a in range(5)]
+    result = run_with_stages(faults, active, WRITTEN)
+    assert result.codes[0] == mb.UNREPAIRABLE
+    assert result.stages[0] == result.staging[0] == WRITTEN
+
+
+def test_fail_after_repair_restores_active_from_staging():
+    faults = [mb.stuck_at(6, 2, 1), mb.stuck_at(0, 5, 0, region=ROW)]
+    result = run_with_stages(faults, PREVIOUS, WRITTEN, background=mb.CHECKERBOARD)
+    assert result.codes[0] == mb.FAIL_AFTER_REPAIR
+    assert result.stages[0] == result.staging[0] == WRITTEN
+
+
+def test_abort_in_either_pass_restores_active_from_staging():
+    faults = [mb.stuck_at(9, 4, 0)]
+    per_pass = mb.operation_count(MARCH_C, 4)
+    for limit in (1, per_pass // 2, per_pass, per_pass + 1, 2 * per_pass - 1):
+        result = run_with_stages(faults, PREVIOUS, WRITTEN, limits=[limit, 0])
+        assert result.aborted and result.codes[0] == mb.NOT_RUN, limit
+        assert result.stages[0] == result.staging[0] == WRITTEN, limit
+    # the last request of the verify pass decides the memory, so its code stands
+    result = run_with_stages(faults, PREVIOUS, WRITTEN, limits=[2 * per_pass, 0])
+    assert result.codes[0] == mb.REPAIRED and not result.aborted
+
+
+def test_abort_before_a_memory_starts_leaves_its_stages():
+    result = run_with_stages([], PREVIOUS, WRITTEN, limits=[0, 0])
+    assert result.aborted and result.codes == [mb.NOT_RUN, mb.NOT_RUN]
+    assert result.stages[0] == PREVIOUS and result.staging[0] == WRITTEN
+
+
+def test_without_repair_en_the_stages_stay():
+    for faults in ([], [mb.stuck_at(9, 4, 0)], [mb.stuck_at(a, a % 8, 1) for a in range(5)]):
+        result = run_with_stages(faults, PREVIOUS, WRITTEN, repair_en=False)
+        assert result.codes[0] in (mb.GOOD, mb.FAIL)
+        assert result.stages[0] == PREVIOUS and result.staging[0] == WRITTEN
+        assert result.verify_passes[0] is None
 
 
 def test_abort_limits():
@@ -403,21 +474,42 @@ def test_repair_register_images():
     stage = RepairStage(((1, 0x3FF), (0, 0)), ((1, 31), (1, 0)))
     assert mb.repair_rows_word(stage) == 0x83FF
     assert mb.repair_cols_word(stage) == 0x809F
-    assert mb.stage_from_words(0xFFFF83FF, 0x809F, 10, 2, 2) == RepairStage(((1, 0x3FF), (1, 0x3FF)),
-                                                                         ((1, 31), (1, 0)))
+    assert mb.stage_from_words(0xFFFF83FF, 0x809F, 10, 32, 2, 2) == RepairStage(((1, 0x3FF), (1, 0x3FF)),
+                                                                             ((1, 31), (1, 0)))
+    # index bits at and above CW read zero: index 0x3F at DW 8 keeps three bits
+    assert mb.stage_from_words(0, 0xBF3F, 4, 8, 0, 2) == RepairStage((), ((0, 7), (1, 7)))
+    assert mb.cols_mask(8, 2) == 0x8787
+    assert mb.cols_mask(13, 1) == 0x8F
+    assert mb.cols_mask(64, 2) == 0xBFBF
+
+
+def test_column_index_width():
+    assert [mb.column_index_width(dw) for dw in (8, 9, 13, 16, 17, 32, 33, 64)] == [3, 4, 4, 4, 5, 5, 6, 6]
 
 
 def test_chain_layout():
-    # the datasheet's formula: NUM_MEMS x (SR x (AW + 1) + SC x 7)
-    assert mb.chain_length(2, 10, 2, 2) == 72
-    assert mb.chain_length(1, 4, 0, 1) == 7
-    stage = RepairStage(((1, 0x5), (0, 0)), ((1, 0x21),))
-    bits = mb.chain_bits([stage], 4)
-    assert bits == [1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 1]
+    # NUM_MEMS x (SR x (AW + 1) + SC x (CW + 1)), 68 bits in the default build
+    assert mb.chain_length(2, 10, 32, 2, 2) == 68
+    assert mb.chain_length(1, 4, 8, 0, 1) == 4
+    assert mb.chain_length(1, 4, 64, 0, 1) == 7
+    assert mb.chain_length(4, 14, 64, 2, 2) == 4 * (2 * 15 + 2 * 7)
+
+    # bit 0 first: row 0 address LSB first, its enable, row 1, then column 0
+    stage = RepairStage(((1, 0x5), (0, 0)), ((1, 0x6),))
+    bits = mb.chain_bits([stage], 4, 8)
+    assert bits == [1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 0, 1, 1, 1]
+
+    # memory 0 before memory 1
+    first = RepairStage(((1, 1),), ())
+    second = RepairStage(((0, 2),), ())
+    assert mb.chain_bits([first, second], 2, 8) == [1, 0, 1, 0, 1, 0]
+
     rng = random.Random(3)
-    for _ in range(50):
-        stages = [RepairStage(tuple((rng.randrange(2), rng.randrange(64)) for _ in range(2)),
-                              tuple((rng.randrange(2), rng.randrange(64)) for _ in range(2))) for _ in range(2)]
-        bits = mb.chain_bits(stages, 6)
-        assert len(bits) == mb.chain_length(2, 6, 2, 2)
-        assert mb.stages_from_chain(bits, 6, 2, 2) == stages
+    for data_width in (8, 13, 32, 64):
+        for _ in range(30):
+            stages = [RepairStage(tuple((rng.randrange(2), rng.randrange(64)) for _ in range(2)),
+                                  tuple((rng.randrange(2), rng.randrange(data_width)) for _ in range(2)))
+                      for _ in range(2)]
+            bits = mb.chain_bits(stages, 6, data_width)
+            assert len(bits) == mb.chain_length(2, 6, data_width, 2, 2)
+            assert mb.stages_from_chain(bits, 6, data_width, 2, 2) == stages

@@ -45,10 +45,18 @@ CONFIGS = {
     "mem1k":   dict(BASE, NUM_MEMS=1, MEM_ADDR_WIDTH=10),
 }
 
-# spare row and column counts for the repair tests
-for _rows in range(3):
-    for _cols in range(3):
-        CONFIGS[f"r{_rows}c{_cols}"] = dict(BASE, SPARE_ROWS=_rows, SPARE_COLS=_cols)
+# The spare counts that default (r2c2), w8 (r1c2) and w32 (r2c1) leave out,
+# on short memories for the repair map tests. Three are memory nodes without
+# a scan host, which also build faster.
+SPARE_BASE = dict(BASE, MEM_ADDR_WIDTH=4, MEM_DATA_WIDTH=8)
+CONFIGS.update({
+    "r0c0": dict(SPARE_BASE, SPARE_ROWS=0, SPARE_COLS=0, MEM_READ_LATENCY=1, NUM_CHANNELS=0, NUM_MEMS=1),
+    "r0c1": dict(SPARE_BASE, SPARE_ROWS=0, SPARE_COLS=1, MEM_READ_LATENCY=2),
+    "r0c2": dict(SPARE_BASE, SPARE_ROWS=0, SPARE_COLS=2, MEM_READ_LATENCY=1),
+    "r1c0": dict(SPARE_BASE, SPARE_ROWS=1, SPARE_COLS=0, MEM_READ_LATENCY=2, NUM_CHANNELS=0),
+    "r1c1": dict(SPARE_BASE, SPARE_ROWS=1, SPARE_COLS=1, MEM_READ_LATENCY=1),
+    "r2c0": dict(SPARE_BASE, SPARE_ROWS=2, SPARE_COLS=0, MEM_READ_LATENCY=2, NUM_CHANNELS=0),
+})
 
 # The asynchronous node needs the input bridge.
 if (ROOT / "rtl" / "mlb_sn_bridge.sv").exists():

@@ -19,6 +19,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "sn" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
+import sn_mbist_model as mb  # noqa: E402
 import sn_model as sm  # noqa: E402
 from mlb_core_model import CoreConfig  # noqa: E402
 from sn_model import (  # noqa: E402
@@ -289,10 +290,13 @@ class SnNetwork:
             self.cores = [None] * NODES
         self.model = sm.SnChain(self.node_params, self.node_ids, self.cores)
         self.nodes = self.model.nodes
+        columns = mb.cols_mask(self.params["MEM_DATA_WIDTH"], self.params["SPARE_COLS"])
         for index, node in enumerate(self.nodes):
             node.repair_shift_at = self._repair_shift_probe(index)
             # the cores follow their own clock and reset pulses here
             node.reset_core_on_exit = False
+            # REPAIR_COLS keeps CW = clog2(DW) index bits, where the register model keeps six
+            node.cols_mask = lambda mask=columns: mask
         self.bridge = BridgeQueue()
         self.ports = [NodePorts() for _ in range(NODES)]
         self.tail = []
@@ -588,6 +592,7 @@ class SnNetwork:
         dut = self.dut
         pending = (0, 0, 0)
         node = self.nodes[0]
+        in_rst_before = 1
         while True:
             await RisingEdge(dut.in_clk)
             rst_level = field_of(dut.rst_n, 0, 1)
@@ -601,10 +606,13 @@ class SnNetwork:
             output = node.step(edge, rst_level, *pending)
             self._compare(0, edge, output, self._observed(0))
             self._sample_ports(0, edge)
-            if not in_rst_level:
-                self.bridge.reset(edge)
             if output[0]:
                 self.bridge.push(edge, output[1], output[2])
+            # sn_in_rst_n takes effect two edges after the first low sample, so
+            # the word node 1 samples at the next edge is still written
+            if in_rst_before and not in_rst_level:
+                self.bridge.reset(edge)
+            in_rst_before = in_rst_level
             pending = driven
 
     def _step_async(self, edge, rst_levels):
@@ -615,7 +623,8 @@ class SnNetwork:
         if not (rst_levels[1] and node1.sync[0] and node1.sync[1]):
             # the read side may empty as soon as it samples rst_n low
             self.bridge.reset(("clk", edge))
-        elif observed1[0] and edge >= self.compare_from[1]:
+        # the node passes words until its reset takes effect two edges later
+        if observed1[0] and edge >= self.compare_from[1]:
             taken = self.bridge.take(observed1[1], observed1[2])
             if taken is None:
                 dropped = [f"0x{d:x}" for _, _, d in self.bridge.dropped[-12:]]

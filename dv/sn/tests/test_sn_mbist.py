@@ -16,8 +16,6 @@ from sn_mbist_model import Element
 
 SN_CONFIGS = {
     "*": ["default", "w8", "w32"],
-    "test_march_c_minus_backgrounds": ["default", "w8", "w32", "r1c1"],
-    "test_custom_programs": ["default", "w8", "w32", "r1c1"],
     "test_march_cycle_count": ["mem1k"],
 }
 
@@ -26,9 +24,10 @@ R1 = (False, True)
 W0 = (True, False)
 W1 = (True, True)
 
-# An aborted run sets STATUS.BIST_DONE as a finished one does. The datasheet
-# says only that neither mbist_pass nor mbist_fail is set after an abort.
-DONE_AFTER_ABORT = True
+# acknowledge inputs pass a two-flop synchronizer
+SYNC_EDGES = 2
+
+INPUTS = ("quiesce_ack", "core_reset_ack", "repair_update", "repair_shift", "rst_n")
 
 RESULT_REGISTERS = (mb.REG_MBIST_RESULT, mb.REG_MBIST_FIRST, mb.REG_FIRST_BITS0, mb.REG_FIRST_BITS1,
                     mb.REG_MBIST_FAILS0, mb.REG_MBIST_FAILS1, mb.REG_STATUS)
@@ -58,6 +57,8 @@ class Run:
     stages: list
     faults: list
     first_request: list
+    staging: list = field(default_factory=list)
+    exit_update: bool = False  # a repair_update was taken in the exit
     abort_edge: int = None
     result: object = None
     engine: list = field(default_factory=list)
@@ -102,6 +103,7 @@ class MbistBench:
         self.active_level = [0] * NODES
         self.falls = [[] for _ in range(NODES)]
         self.repair_samples = [[] for _ in range(NODES)]
+        self.inputs = [{} for _ in range(NODES)]
         self.runs = [None] * NODES
         for index, node in enumerate(net.nodes):
             node.mbist = RunAgent(self, index)
@@ -111,6 +113,7 @@ class MbistBench:
             clocks.setdefault(clock._name, (clock, []))[1].append(index)
         for clock, indices in clocks.values():
             cocotb.start_soon(self._monitor(clock, indices))
+            cocotb.start_soon(self._sample_inputs(clock, indices))
 
     # ------------------------------------------------------------------------
     # Monitor
@@ -160,6 +163,19 @@ class MbistBench:
                 if stages is not None:
                     self.repair_samples[index].append((self.net.edge[index], stages[index]))
 
+    async def _sample_inputs(self, clock, indices):
+        """The asynchronous and repair inputs as the next rising edge samples
+        them. Drivers write on either clock edge, so these are the values
+        after the falling edge."""
+        dut = self.net.dut
+        while True:
+            await FallingEdge(clock)
+            await ReadOnly()
+            levels = {name: int(getattr(dut, name).value) for name in INPUTS}
+            for index in indices:
+                self.inputs[index][self.net.edge[index] + 1] = {name: value >> index & 1
+                                                               for name, value in levels.items()}
+
     # ------------------------------------------------------------------------
     # Memories and repair ports
     # ------------------------------------------------------------------------
@@ -188,7 +204,25 @@ class MbistBench:
         return model
 
     def stage_of(self, rows_word, cols_word):
-        return mb.stage_from_words(rows_word, cols_word, self.addr_width, self.spare_rows, self.spare_cols)
+        return mb.stage_from_words(rows_word, cols_word, self.addr_width, self.data_width, self.spare_rows,
+                                   self.spare_cols)
+
+    def sampled(self, index, name, edge):
+        return self.inputs[index].get(edge, {}).get(name)
+
+    def first_sampled_high(self, index, name, after):
+        """First edge after a given one that samples an input high."""
+        samples = self.inputs[index]
+        for edge in range(after + 1, max(samples) + 1):
+            if samples.get(edge, {}).get(name):
+                return edge
+        return None
+
+    def seen_edge(self, index, name, after):
+        """Edge at which the node sees an acknowledge that is first sampled
+        high after a given edge: two synchronizer edges later."""
+        first = self.first_sampled_high(index, name, after)
+        return None if first is None else first + SYNC_EDGES
 
     def active_stage(self, index, mem):
         node = self.net.nodes[index]
@@ -270,6 +304,7 @@ class MbistBench:
             stages=[self.active_stage(index, m) for m in mems],
             faults=[list(self.faults[index][m]) for m in mems],
             first_request=[len(self.requests[index][m]) for m in mems],
+            staging=[self.staging_stage(index, m) for m in mems],
         )
 
     def cycle_budget(self, run):
@@ -318,13 +353,15 @@ class MbistBench:
         # Prediction from the snapshot and the requests the memories saw
         memories = [self.memory_model(run.snapshots[m], run.stages[m], run.faults[m]) for m in range(self.num_mems)]
         if run.abort_edge is None:
-            result = mb.simulate_run(memories, run.select, run.background, run.repair_en, run.elements)
+            result = mb.simulate_run(memories, run.select, run.background, run.repair_en, run.elements,
+                                     staging=run.staging)
             run.engine = self.engine_requests(index, run, [len(result.requests(m)) for m in range(self.num_mems)])
         else:
             run.engine = self.engine_requests(index, run)
             limits = [len(requests) for requests in run.engine]
             try:
-                result = mb.simulate_run(memories, run.select, run.background, run.repair_en, run.elements, limits)
+                result = mb.simulate_run(memories, run.select, run.background, run.repair_en, run.elements, limits,
+                                         staging=run.staging)
             except ValueError as error:
                 raise AssertionError(f"node {node_id}: aborted run does not fit the program: {error}") from None
         run.result = result
@@ -387,15 +424,15 @@ class MbistBench:
         node.mbist_fails = list(mb.fails_words(result.fail_counts))
         node.bist_pass = result.passed
         node.bist_fail = result.failed
-        if not result.aborted or DONE_AFTER_ABORT:
-            node.sticky |= sm.STATUS_BIST_DONE
-        if run.repair_en:
-            for mem in range(self.num_mems):
-                if result.test_passes[mem] is None:
-                    continue
-                stage = result.stages[mem]
-                node.repair_rows[mem] = node.active_rows[mem] = mb.repair_rows_word(stage)
-                node.repair_cols[mem] = node.active_cols[mem] = mb.repair_cols_word(stage)
+        node.sticky |= sm.STATUS_BIST_DONE
+        for mem in range(self.num_mems):
+            node.active_rows[mem] = mb.repair_rows_word(result.stages[mem])
+            node.active_cols[mem] = mb.repair_cols_word(result.stages[mem])
+            node.repair_rows[mem] = mb.repair_rows_word(result.staging[mem])
+            node.repair_cols[mem] = mb.repair_cols_word(result.staging[mem])
+        if run.exit_update:
+            node.active_rows = list(node.repair_rows)
+            node.active_cols = list(node.repair_cols)
 
     def check_pins(self, index, run):
         dut = self.net.dut
@@ -495,6 +532,13 @@ def describe(faults):
 
 def memories(bench):
     return [(index, mem) for index in range(NODES) for mem in range(bench.num_mems)]
+
+
+def repair_registers(bench):
+    registers = []
+    for mem in range(bench.num_mems):
+        registers += [mb.repair_rows_reg(mem), mb.repair_cols_reg(mem)]
+    return registers
 
 
 async def setup(dut, seed, watch_repair=False, **kwargs):
@@ -687,6 +731,71 @@ async def wait_requests(bench, index, mem, count, max_cycles=20000):
     raise AssertionError(f"node {NODE_IDS[index]} memory {mem}: {count} requests never came")
 
 
+async def queue_packet(net, index, words):
+    """Queues a packet with no idle words at a falling edge, with the tester
+    idle. Returns the edge at which the node takes the packet's last word,
+    and the task that sends it."""
+    assert not net.async_node, "word timing through the bridge is not fixed"
+    clock = net.node_clock(index)
+    await FallingEdge(clock)
+    while net.queue:
+        await FallingEdge(clock)
+
+    # the word popped after edge k reaches node i at edge k + 1 + i
+    last = net.edge[index] + len(words) + 1 + index
+    return last, cocotb.start_soon(net.send_stream(net.items(words)))
+
+
+async def abort_near_entry(bench, index, offset):
+    """BIST_START, then an ABORT that commits offset edges after the edge at
+    which the node sees quiesce_ack, with the acknowledge driven here."""
+    net = bench.net
+    node_id = NODE_IDS[index]
+    clock = net.node_clock(index)
+    responder = net.quiesce[index]
+    responder.auto = False
+    await bench.start(node_id)
+    run = bench.runs[index]
+
+    words = sm.write_packet(net.node_params[0], node_id, mb.REG_COMMAND, mb.CMD_ABORT)
+    commit, sending = await queue_packet(net, index, words)
+    ack_from = commit - offset - SYNC_EDGES
+    while net.edge[index] < ack_from - 1:
+        await FallingEdge(clock)
+    responder.set_ack(1)
+    output = await sending
+    responder.auto = True
+    net.check()
+    status = output[-1][2]
+    assert status & sm.STATUS_TAKEN and not status & sm.STATUS_REFUSED, f"ABORT status word 0x{status:x}"
+    assert run.abort_edge == commit, f"ABORT committed at edge {run.abort_edge}, the test aimed at edge {commit}"
+    seen = bench.seen_edge(index, "quiesce_ack", run.commit_edge)
+    assert seen == commit - offset, f"quiesce_ack seen at edge {seen}, the test aimed at edge {commit - offset}"
+    return run
+
+
+def check_abandoned(bench, index, run):
+    """The entry gave up: no engine request, the collars passed every
+    functional request, the clock never stopped and the core was never reset."""
+    node_id = NODE_IDS[index]
+    ports = bench.net.ports[index]
+    assert not any(run.engine), f"node {node_id}: the engine issued requests after an abandoned entry"
+    span = range(run.commit_edge, run.end_edge + 1)
+    for mem in range(bench.num_mems):
+        passed = {r.edge for r in bench.requests[index][mem] if r.functional and r.edge in span}
+        missing = [edge for edge in span if edge not in passed]
+        assert not missing, (f"node {node_id} memory {mem}: functional request not passed at edges {missing[:4]}"
+                             f" of an abandoned entry")
+    stopped = [edge for edge in span if not ports.core_clk[ports.at(edge)]]
+    assert not stopped, f"node {node_id}: core_clk stopped at edges {stopped[:4]} in an abandoned entry"
+    for name in ("reset_req", "scan_mode"):
+        raised = [edge for edge in span if getattr(ports, name)[ports.at(edge)]]
+        assert not raised, f"node {node_id}: {name} high at edges {raised[:4]} in an abandoned entry"
+    assert any(ports.quiesce_req[ports.at(run.commit_edge):ports.at(run.end_edge)]), \
+        f"node {node_id}: quiesce_req never rose"
+    assert not ports.quiesce_req[ports.at(run.end_edge)], f"node {node_id}: quiesce_req still high at the end"
+
+
 @cocotb.test()
 async def test_bist_abort_points(dut):
     net, bench = await setup(dut, seed=105)
@@ -696,15 +805,30 @@ async def test_bist_abort_points(dut):
     all_mems = (1 << bench.num_mems) - 1
     program = mb.decode_program(mb.MARCH_C_MINUS)
     per_pass = mb.operation_count(program, bench.addr_width)
-    points = ["entry", "first"] + (["second"] if bench.num_mems > 1 else [])
+
+    # A staging repair apart from the active one, so that a touched stage shows
+    for mem in range(bench.num_mems):
+        stage = mb.RepairStage.from_repair(mb.Repair(tuple(range(bench.spare_rows)), ()), bench.spare_rows,
+                                           bench.spare_cols)
+        await net.write_ok(node_id, mb.repair_rows_reg(mem), mb.repair_rows_word(stage))
+        await net.write_ok(node_id, mb.repair_cols_reg(mem), mb.repair_cols_word(stage))
+
+    # ABORT long before quiesce_ack, at the edge it is seen, one edge before
+    # and one edge after, then in the first and second memory
+    points = ["entry", "seen - 1", "seen", "seen + 1", "first"] + (["second"] if bench.num_mems > 1 else [])
     for point in points:
         for mem in range(bench.num_mems):
             bench.set_faults(index, mem, [random_fault(rng, bench, mb.STUCK)])
-        await bench.configure(node_id, all_mems, rng.randrange(4))
+        abandoned = point in ("entry", "seen - 1", "seen")
+        await bench.configure(node_id, all_mems, rng.randrange(4), repair_en=abandoned)
+        for mem in range(bench.num_mems):
+            bench.drive_functional(index, mem, 1, False, rng.randrange(1, bench.words - 1))
         if point == "entry":
             net.set_delays(node_id, quiesce=(40, 3))
             await bench.start(node_id)
             await net.write_ok(node_id, mb.REG_COMMAND, mb.CMD_ABORT)
+        elif point.startswith("seen"):
+            await abort_near_entry(bench, index, {"seen - 1": -1, "seen": 0, "seen + 1": 1}[point])
         else:
             await bench.start(node_id)
             mem = 0 if point == "first" else 1
@@ -712,15 +836,19 @@ async def test_bist_abort_points(dut):
             await net.write_ok(node_id, mb.REG_COMMAND, mb.CMD_ABORT, settle=False)
         result = await bench.finish(index)
         net.set_delays(node_id, quiesce=(3, 3))
-        cocotb.log.info("abort in %s: codes %s, requests %s", point, [mb.CODE_NAMES[c] for c in result.codes],
-                        [len(r) for r in bench.runs[index].engine])
-        assert result.aborted, f"abort in {point}: the model saw a complete run"
-        stopped = {"entry": 0, "first": 0, "second": 1}[point]
-        assert all(code == mb.NOT_RUN for code in result.codes[stopped:]), f"abort in {point}: {result.codes}"
-        if point == "entry":
-            assert not any(bench.runs[index].engine), "abort in the entry: the engine issued requests"
-        await bench.check_registers(index)
-        check_release(bench, index, bench.runs[index])
+        for mem in range(bench.num_mems):
+            bench.drive_functional(index, mem, 0)
+        run = bench.runs[index]
+        cocotb.log.info("abort at %s: codes %s, requests %s", point, [mb.CODE_NAMES[c] for c in result.codes],
+                        [len(r) for r in run.engine])
+        assert result.aborted, f"abort at {point}: the model saw a complete run"
+        stopped = 1 if point == "second" else 0
+        assert all(code == mb.NOT_RUN for code in result.codes[stopped:]), f"abort at {point}: {result.codes}"
+        if abandoned:
+            check_abandoned(bench, index, run)
+        else:
+            check_release(bench, index, run)
+        await bench.check_registers(index, repair_registers(bench))
 
     # a full run afterwards
     await bench.configure(node_id, all_mems, mb.CHECKERBOARD)
@@ -732,53 +860,88 @@ async def test_bist_abort_points(dut):
 # Holding the core until core_reset_ack
 # =============================================================================
 
-def check_release(bench, index, run, together=False):
-    """The core stays held from the last engine request until the node has
-    seen core_reset_ack high, and the clock and collars return together.
+def exit_edges(bench, index, run):
+    """Last engine request, or edge G, and the edge at which the node then
+    sees core_reset_ack."""
+    node_id = NODE_IDS[index]
+    requests = [r.edge for requests in run.engine for r in requests]
+    if requests:
+        last = max(requests)
+    else:
+        last = bench.seen_edge(index, "quiesce_ack", run.commit_edge) + 1
+    seen = bench.seen_edge(index, "core_reset_ack", last)
+    assert seen is not None, f"node {node_id}: core_reset_ack never rose after edge {last}"
+    return last, seen
 
-    With the acknowledge first sampled high at edge a, the synchronizer
-    output is high after edge a + 2. The collars may return from that edge
-    on, and the first free core_clk pulse may come at edge a + 3. Returning
-    in the same cycle means the first functional request reaches the memory
-    pins just after the edge before the first pulse.
-    """
+
+def check_release(bench, index, run):
+    """S4: from the last engine request the core clock stays stopped and the
+    collars drive no request until the edge at which the node sees
+    core_reset_ack. Returns the edge of the first free core_clk pulse."""
     net = bench.net
     node_id = NODE_IDS[index]
     ports = net.ports[index]
-    last = max([r.edge for requests in run.engine for r in requests] + [run.commit_edge])
-    start = ports.at(last)
-    while ports.core_clk[start]:
-        # the clock runs free until the entry closes the gate
-        start += 1
-    pulse = next((k for k in range(start + 1, len(ports.edges)) if ports.core_clk[k]), None)
-    assert pulse is not None, f"node {node_id}: core_clk never ran after the run"
-    pulse_edge = ports.edges[pulse]
-    acked = pulse
-    while acked > start and ports.reset_ack[acked - 1]:
-        acked -= 1
-    ack_edge = ports.edges[acked]
-    assert any(ports.reset_req[start:pulse]), f"node {node_id}: core_reset_req never rose before the clock ran"
-    assert pulse_edge >= ack_edge + 3, (f"node {node_id}: core_clk ran at edge {pulse_edge}, core_reset_ack"
-                                        f" first sampled high at edge {ack_edge}")
-
-    # the collars hold the memories until the node has seen the acknowledge
-    first_functional = None
+    last, seen = exit_edges(bench, index, run)
+    pulses = [edge for edge in range(last + 1, ports.edges[-1] + 1) if ports.core_clk[ports.at(edge)]]
+    assert pulses, f"node {node_id}: core_clk never ran after the run"
+    assert pulses[0] > seen, (f"node {node_id}: core_clk pulsed at edge {pulses[0]}, the node sees core_reset_ack"
+                              f" at edge {seen}")
+    assert any(ports.reset_req[ports.at(last):ports.at(seen)]), \
+        f"node {node_id}: core_reset_req never rose before the acknowledge"
     for mem in range(bench.num_mems):
-        early = [r for r in bench.requests[index][mem] if last < r.edge < ack_edge + 2]
+        early = [r for r in bench.requests[index][mem] if last < r.edge < seen]
         assert not early, (f"node {node_id} memory {mem}: {'functional' if early[0].functional else 'engine'}"
-                           f" request at edge {early[0].edge} while held, core_reset_ack first sampled high at"
-                           f" edge {ack_edge}")
-        after = [r.edge for r in bench.requests[index][mem] if r.edge > last and r.functional]
-        if after:
-            first_functional = min(after[0], first_functional or after[0])
+                           f" request at edge {early[0].edge} while held, core_reset_ack seen at edge {seen}")
+    return pulses[0]
 
-    # and return to functional in the cycle the clock starts to run
-    if together:
-        assert first_functional == pulse_edge - 1, (
-            f"node {node_id}: collars returned at edge {first_functional}, first free core_clk pulse at edge"
-            f" {pulse_edge}, expected the collars at edge {pulse_edge - 1} (core_reset_ack first sampled high at"
-            f" edge {ack_edge})")
-    return pulse_edge
+
+def entry_errors(bench, index, run):
+    """Entry timing: with X the edge at which the node sees quiesce_ack, the
+    last functional request is driven after edge X - 1, the engine's first
+    after edge X or later, and edge G = X + 1 carries the last free pulse."""
+    ports = bench.net.ports[index]
+    seen = bench.seen_edge(index, "quiesce_ack", run.commit_edge)
+    if seen is None:
+        return ["quiesce_ack never rose"]
+    errors = []
+    gate = seen + 1
+    engine = sorted(r.edge for requests in run.engine for r in requests)
+    if not engine:
+        return ["the engine issued no request"]
+    stopped = [edge for edge in range(run.commit_edge, gate + 1) if not ports.core_clk[ports.at(edge)]]
+    if stopped:
+        errors.append(f"core_clk stopped at edges {stopped[:4]}, edge G is {gate}")
+    running = [edge for edge in range(gate + 1, engine[-1] + 1) if ports.core_clk[ports.at(edge)]]
+    if running:
+        errors.append(f"core_clk pulsed at edges {running[:4]} after edge G {gate}")
+    if engine[0] < seen:
+        errors.append(f"engine request at edge {engine[0]}, quiesce_ack seen at edge {seen}")
+    for mem in range(bench.num_mems):
+        functional = [r.edge for r in bench.requests[index][mem]
+                      if run.commit_edge <= r.edge < engine[0] and r.functional]
+        if functional[-1:] != [seen - 1]:
+            errors.append(f"memory {mem}: last functional request at edge {functional[-1:]}, expected {seen - 1}")
+    return [f"entry with quiesce_ack seen at edge {seen}: {error}" for error in errors]
+
+
+def exit_errors(bench, index, run):
+    """Exit timing: with Y the edge at which the node sees core_reset_ack,
+    the first functional request is driven after edge Y, core_clk pulses
+    from edge Y + 2 on and core_reset_req falls at edge Y + 3."""
+    ports = bench.net.ports[index]
+    last, seen = exit_edges(bench, index, run)
+    errors = []
+    pulses = [edge for edge in range(last + 1, seen + 5) if ports.core_clk[ports.at(edge)]]
+    if pulses != [seen + 2, seen + 3, seen + 4]:
+        errors.append(f"core_clk pulses at edges {pulses}, expected {[seen + 2, seen + 3, seen + 4]}")
+    levels = [ports.reset_req[ports.at(edge)] for edge in (seen + 2, seen + 3)]
+    if levels != [1, 0]:
+        errors.append(f"core_reset_req after edges {seen + 2} and {seen + 3} is {levels}, expected [1, 0]")
+    for mem in range(bench.num_mems):
+        functional = [r.edge for r in bench.requests[index][mem] if r.edge > last and r.functional]
+        if functional[:1] != [seen]:
+            errors.append(f"memory {mem}: first functional request at edge {functional[:1]}, expected {seen}")
+    return [f"exit with core_reset_ack seen at edge {seen}: {error}" for error in errors]
 
 
 @cocotb.test()
@@ -811,52 +974,40 @@ async def test_bist_exit_holds_core(dut):
     net.check()
 
 
-def check_entry(bench, index, run):
-    """The gate closes and the collars switch to the engine in one cycle: the
-    last functional request reaches the memory pins just after the edge
-    before the last free core_clk pulse."""
-    net = bench.net
-    node_id = NODE_IDS[index]
-    ports = net.ports[index]
-    first_engine = min(requests[0].edge for requests in run.engine if requests)
-    window = range(ports.at(run.commit_edge), ports.at(first_engine))
-    last_pulse = max(ports.edges[k] for k in window if ports.core_clk[k])
-    acked = min(ports.edges[k] for k in window if ports.quiesce_ack[k])
-    assert last_pulse >= acked + 3, (f"node {node_id}: the gate closed at edge {last_pulse}, quiesce_ack first"
-                                     f" sampled high at edge {acked}")
-    for mem in range(bench.num_mems):
-        functional = [r.edge for r in bench.requests[index][mem] if run.commit_edge < r.edge < first_engine
-                      and r.functional]
-        assert functional and functional[-1] == last_pulse - 1, (
-            f"node {node_id} memory {mem}: last functional request at edge {functional[-1:]}, last free core_clk"
-            f" pulse at edge {last_pulse}, expected the collars to switch at edge {last_pulse - 1} (quiesce_ack"
-            f" first sampled high at edge {acked})")
-
-
 @cocotb.test()
-async def test_clock_and_collars_switch_together(dut):
+async def test_clock_and_collars_timing(dut):
     net, bench = await setup(dut, seed=110)
     rng = random.Random(110)
     all_mems = (1 << bench.num_mems) - 1
+    program = [Element(False, (W0, R0)), Element(True, (R0,))]
     for node_id in NODE_IDS:
-        await bench.configure(node_id, all_mems, mb.SOLID)
+        await bench.configure(node_id, all_mems, mb.SOLID, program=program)
     for index, mem in memories(bench):
         bench.drive_functional(index, mem, 1, False, rng.randrange(1, bench.words - 1))
-    net.reset_delay = (9, 4)
-    for exit_kind in ("end", "abort"):
+
+    # acknowledges after 0 to 9 cycles, so they meet the other events at every phase
+    errors = []
+    for number, exit_kind in enumerate(("end", "abort", "end", "abort", "end")):
+        for index in range(NODES):
+            net.set_delays(NODE_IDS[index], quiesce=(rng.randrange(10), 3), reset=(rng.randrange(10), 3))
         await bench.start()
         if exit_kind == "abort":
-            await wait_requests(bench, 2, 0, 9)
+            for index in range(NODES):
+                await wait_requests(bench, index, 0, 5)
             await net.broadcast_write(mb.REG_COMMAND, mb.CMD_ABORT, settle=False)
         for index in range(NODES):
             await bench.finish(index)
             run = bench.runs[index]
-            check_entry(bench, index, run)
-            check_release(bench, index, run, together=True)
+            check_release(bench, index, run)
+            found = entry_errors(bench, index, run) + exit_errors(bench, index, run)
+            errors += [f"run {number} ({exit_kind}) node {NODE_IDS[index]}: {error}" for error in found]
         await net.cycles(10)
     await FallingEdge(dut.clk)
     for index, mem in memories(bench):
         bench.drive_functional(index, mem, 0)
+    net.reset_delay = (3, 3)
+    net.quiesce_delay = (3, 3)
+    assert not errors, "\n".join(errors)
     net.check()
 
 
