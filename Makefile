@@ -9,10 +9,11 @@ export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
 .PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov model \
-	venv clean
+	venv clean $(foreach block,lbist sn,test-unit-$(block) test-top-$(block))
 
 # blocks of the repository, each with its own builds, tests and tables
 BLOCKS ?= lbist sn
+COVERAGE_BLOCKS ?= $(BLOCKS)
 
 all: lint elab test
 
@@ -40,26 +41,38 @@ elab:
 # -----------------------------------------------------------------------------
 test: test-model test-unit test-top
 
-test-model: venv
-	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib dv/model dv/sn/model
+MODEL_DIRS_lbist := dv/model
+MODEL_DIRS_sn    := dv/sn/model
 
-test-unit: venv
+test-model: venv
+	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib \
+	  $(foreach block,$(BLOCKS),$(MODEL_DIRS_$(block)))
+
+test-unit: $(addprefix test-unit-,$(BLOCKS))
+
+test-unit-lbist: venv
 	$(VBIN)/python dv/unit/wsp/run_wsp.py
 	$(VBIN)/python dv/unit/seq/run_seq.py
 	$(VBIN)/python dv/unit/regs/run_regs.py
+
+test-unit-sn: venv
 	$(VBIN)/python dv/sn/unit/bridge/run_bridge.py
 	$(VBIN)/python dv/sn/unit/mbist/run_mbist.py
 	$(VBIN)/python dv/sn/unit/bira/run_bira.py
 
-test-top: venv
+test-top: $(addprefix test-top-,$(BLOCKS))
+
+test-top-lbist: venv
 	$(VBIN)/python dv/tests/run_tests.py
+
+test-top-sn: venv
 	$(VBIN)/python dv/sn/tests/run_sn_tests.py
 
 # -----------------------------------------------------------------------------
 # Code coverage
 # -----------------------------------------------------------------------------
 coverage: venv
-	$(VBIN)/python scripts/code_coverage.py
+	for block in $(COVERAGE_BLOCKS); do $(VBIN)/python scripts/code_coverage.py $$block || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Proofs
@@ -71,7 +84,7 @@ formal:
 # Mutants, deliberate test bugs planted in copies under build/mutants
 # -----------------------------------------------------------------------------
 mutants: venv
-	$(VBIN)/python scripts/mutants.py run
+	for block in $(BLOCKS); do $(VBIN)/python scripts/mutants.py --block $$block run || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Implementation

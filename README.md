@@ -1,11 +1,20 @@
 # Montbretia-LBIST
 
-Montbretia-LBIST is an IEEE 1500-wrapped, at-speed logic BIST controller
-for one core with 8 to 64 scan chains of up to 1,024 cells. A 32-bit PRPG
-loads the chains through a phase shifter, launch-on-capture double pulses
-test the core, and the X-masked responses are folded into a 32-bit MISR and
-compared on chip against stored window signatures. The RTL is hand-written
-SystemVerilog.
+Montbretia-LBIST is a repository of hand-written SystemVerilog DFT IP for
+the cores of a safety-rated SoC. It holds two blocks, each usable alone.
+
+| Block | Top level | State |
+|---|---|---|
+| At-speed logic BIST controller in an IEEE 1500 wrapper | `mlb_top` | release 1.0 |
+| Scan network node with memory BIST, redundancy analysis and repair | `mlb_sn_top` | in development, every unit built |
+
+## LBIST controller
+
+The LBIST controller serves one core with 8 to 64 scan chains of up to
+1,024 cells. A 32-bit PRPG loads the chains through a phase shifter,
+launch-on-capture double pulses test the core, and the X-masked responses
+are folded into a 32-bit MISR and compared on chip against stored window
+signatures.
 
 ```
          IEEE 1500 serial port                       APB4, irq
@@ -30,7 +39,7 @@ SystemVerilog.
                                                   v core_scan_in
 ```
 
-## Features
+### Features
 
 - IEEE 1500 wrapper with a 4-bit WIR, WBY and a boundary register of one
   cell per functional input and output, in serial and parallel (8 segments
@@ -47,7 +56,7 @@ SystemVerilog.
   the core's functional logic, and abort at any phase.
 - Production-scan decompressor (mlb_edt) fed from four tester channels.
 
-## Build options
+### Build options
 
 The top level `mlb_top` takes the parameters below.
 
@@ -67,7 +76,7 @@ with EDT_EN = 0). The bound assertion checkers are listed in
 `syn/mlb_clock_gate_asap7.sv` replaces `rtl/mlb_clock_gate.sv`. Software
 sees the block through `sw/mlb_regs.h`.
 
-## Documents
+### Documents
 
 | Document | Contents |
 |---|---|
@@ -79,23 +88,10 @@ sees the block through `sw/mlb_regs.h`.
 | doc/faultcov.rst | fault coverage and aliasing of the testbench core |
 | doc/implementation.rst | synthesis and timing results |
 
-## Running
-
-The tools are Verilator 5.052, Icarus Verilog 13, Yosys with read_slang,
-slang, SymbiYosys and the OpenROAD flow scripts (`FLOW_HOME`). The Python
-packages (cocotb, cocotbext-apb, galois, pytest) are pinned in
-`dv/requirements.txt` and installed into `build/venv` by the Makefile.
-kyupy 0.0.6 needs Python 3.12, so `make faultcov` creates its own venv
-under `build/faultcov` from the pins in `dv/faultcov/requirements.txt`.
-
-The test command, which CI runs, is:
-
-```
-make lint elab test coverage formal mutants
-```
+### Layout
 
 Outside CI, `make synth`, `make faultcov` and `make pnr` measure area,
-timing, fault coverage and layout. `make pnr` lays out the whole default
+timing, fault coverage and layout. `make pnr` lays out the LBIST's whole default
 build (`rtl/mlb.f`, all three options present, EDT_EN = 1) from
 `syn/config.mk` and `syn/constraints.sdc`. At about 3,800 placed cells it
 is far below 40,000, so no block is reduced or split. It fails unless
@@ -108,7 +104,7 @@ the constraints. A report section that is missing or cannot be read also
 fails it. The synthesized netlist is then simulated from unknown values in
 Icarus.
 
-## Measured results
+### Measured results
 
 Every figure below was measured on the release 1.0 RTL by the make target
 named in the last column.
@@ -140,7 +136,7 @@ corners. That figure is the time borrowed by the boundary update latches
 (119 ps at WC of their 10 ns high phase), which open at the WRCK edge that
 launches the shift stage. The implementation datasheet gives the details.
 
-## Release 1.0
+### Release 1.0
 
 Release 1.0 contains the LBIST controller `mlb_top` with every feature and
 build option listed above: the RTL and its bound checkers, the testbenches
@@ -165,7 +161,7 @@ follows.
 - `make pnr` also checks slew, capacitance and fanout at both corners, and
   the constraints set a fanout limit of 32.
 
-## Known issues
+### Known issues
 
 No test fails and no target is missed. The items below are open.
 
@@ -173,3 +169,137 @@ No test fails and no target is missed. The items below are open.
 |---|---|
 | Routed netlist not simulated | The routed netlist needs an SDF-annotated simulation. `make pnr` simulates the synthesized netlist only. |
 | Four-state tests run after elaboration | Icarus 13 cannot read interface ports, so X behaviour is checked on the Yosys-elaborated netlist, not on the RTL text. |
+
+## Scan network node
+
+The scan network node serves one core on a one-way packet bus. Nodes are
+chained, the tester drives the head and reads the tail, and every node
+passes each word on with one clk cycle of latency. A node's scan host
+shifts the core's scan channels by one cycle per scan packet, so every core
+on the chain shifts from one packet stream. Its memory BIST tests the
+core's memories with programmable March algorithms at speed, finds a repair
+with built-in redundancy analysis and drives the memories' repair inputs.
+
+```
+  sn_in_* --> [mlb_sn_bridge] --> +-------------+ --> sn_out_*
+   (IN_ASYNC, sn_in_clk)          | mlb_sn_link |
+                                  +--+-------+--+
+                       control words |       | payload words
+                             +-------v---+ +-v-----------+     +-------------+
+ quiesce_req/ack <---------->|mlb_sn_regs| | mlb_sn_scan |<--->| mlb_sn_occ  |--> core_clk
+ core_reset_req/ack <------->| handshakes| | slices, unld|     | pulses, SE  |--> core_scan_en
+ repair_update, repair_wait->+--+-----+--+ +------+------+     +-------------+
+                                |     |           +--> core_scan_in, <-- core_scan_out
+                    +-----------v+   +v---------------+
+                    |mlb_mbist_seq|->|mlb_mbist_repair |<--> repair_shift/si/so
+                    | March engine|  | staging, active |--> mem_row_*, mem_col_*
+                    +--+-------+--+  +-------^---------+
+                       |       |             |
+            +----------v--+  +-v-------------+--+
+ func_mem_* |mlb_mbist_   |  | mlb_mbist_bira   |
+  <-------->|collar, one  |  | redundancy       |
+ mem_* <--->|per memory   |  | analysis         |
+            +-------------+  +------------------+
+```
+
+### Features
+
+- Packet bus of 8, 16 or 32 bits with valid and start of packet, WRITE,
+  READ and SCAN packets, broadcast, in-flight read data and status, and no
+  effect from a packet cut short anywhere.
+- Optional input bridge (IN_ASYNC) with an 8-word Gray-coded dual-clock
+  FIFO, overflow marking and a reset handshake between the domains.
+- Scan host for up to 32 channels: a slice at any bit offset of the
+  payload, UNLOAD and COMPARE modes with care bits, launch-on-capture
+  pairs after a programmed settle, a per-node spacing rule with overrun
+  detection, fail counts and the first failing packet.
+- Quiesce, entry, exit and release handshakes that never let the core run
+  a cycle unreset after a test, with the core clock gate closed in reset.
+- Memory BIST for up to four memories: eight March elements of up to six
+  operations, up and down order, four backgrounds, read latency 1 or 2,
+  one operation per cycle, fail counts and the first fail.
+- Redundancy analysis with up to two spare rows and two spare columns per
+  memory, must-repair rules on the fly and an optimal final allocation,
+  a verify pass, and repair registers with staging and active stages, a
+  serial chain for a fuse controller and a wait-for-repair strap.
+
+### Build options
+
+The top level `mlb_sn_top` takes the parameters below.
+
+| Parameter | Range | Default |
+|---|---|---|
+| BUS_WIDTH | 8, 16 or 32 | 16 |
+| IN_ASYNC | input bridge from sn_in_clk | 0 |
+| NUM_CHANNELS | 0 to 32 | 8 |
+| NUM_MEMS | 0 to 4 | 2 |
+| MEM_ADDR_WIDTH, MEM_DATA_WIDTH | 4 to 14, 8 to 64 | 10, 32 |
+| MEM_READ_LATENCY | 1 or 2 | 1 |
+| SPARE_ROWS, SPARE_COLS | 0 to 2 each | 2, 2 |
+
+The node's file list is `rtl/mlb_sn.f`, which also names the wrappers it
+shares with the LBIST, so the node can be taken alone. Its checkers are
+listed in `rtl/mlb_sn_sva.f`. Software sees the node through
+`sw/mlb_sn_regs.h`.
+
+### Documents
+
+| Document | Contents |
+|---|---|
+| doc/sn_interface.rst | ports, packets, registers, handshakes, scan host, BIST, repair, bridge |
+| doc/sn_design_review.rst | review findings, fixes and the tests that cover them |
+| doc/sn_verification.rst | model, testbench, test plan, formal proofs |
+| doc/sn_coverage.rst | code coverage method, figures and exclusions |
+| doc/sn_mutants.rst | mutation testing method and results |
+| doc/sn_implementation.rst | synthesis and timing results |
+
+### Measured results
+
+Every figure below was measured on the current RTL by the make target named
+in the last column.
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Node area, default build, flat | under 5,000 cells (plan limit) | 6,265 cells, missed | make synth |
+| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 7,044 cells, only mlb_sn_regs within its budget | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,068 ps or more | make synth |
+| March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make test |
+| Top-level runs from random initial state, 11 configurations | all pass | 182 of 182 | make test |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 30 | make test |
+| Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
+| Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing) | all proved | 3 unbounded proofs and 3 covers pass | make formal |
+
+### Known issues
+
+The node is not yet released. The items below are open.
+
+| Item | Reason |
+|---|---|
+| Area over the plan's limit (6,265 cells flat against 5,000) | One implementation so far. The redundancy analysis (1,916 cells against 900) and the March engine (1,255 against 600) are the largest excesses. The datasheet's features are all built. |
+| No layout of the node | `make pnr` lays out the LBIST only. The node has been synthesized and timed, not placed and routed. |
+| Core must not raise quiesce_ack after quiesce_req falls | After an abandoned entry the node returns to idle as soon as it sees quiesce_ack low, so an acknowledge still in the synchronizer could be taken by a new entry. The datasheet states this as an integration rule. |
+| sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
+| Bridge bounds measured, not proven | The latency, pacing and reset bounds of the bridge are derived by counting synchronizer edges and checked at four clock ratios. The bridge has no formal proof. |
+| Protocol model cut to bus width 16 | The Murphi model leaves out the two-word header of width 8, register values, REFUSED and CAPTURE, and runs with a two-word FIFO. |
+| Repair chain and packet writes | A repair register write that commits between two shifts of the serial chain is taken. An integration rule forbids shifting the chain while packets write repair registers. |
+
+## Running
+
+The tools are Verilator 5.052, Icarus Verilog 13, Yosys with read_slang,
+slang, SymbiYosys and the OpenROAD flow scripts (`FLOW_HOME`). The Python
+packages (cocotb, cocotbext-apb, galois, pytest) are pinned in
+`dv/requirements.txt` and installed into `build/venv` by the Makefile.
+kyupy 0.0.6 needs Python 3.12, so `make faultcov` creates its own venv
+under `build/faultcov` from the pins in `dv/faultcov/requirements.txt`.
+
+The test command, which CI runs, is:
+
+```
+make lint elab test coverage formal mutants
+```
+
+Each target runs both blocks, and `make BLOCKS=sn test` runs one. Outside
+CI, `make synth` synthesizes and times both blocks, `make pnr` and
+`make faultcov` measure the LBIST, and `make model` checks the node's
+packet protocol with rumur, which it installs from Debian's packages when
+it is missing.
