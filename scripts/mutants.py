@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parents[1]
 COPIED = ("rtl", "dv", "scripts", "sw")
 MAX_JOBS = 2
 TIMEOUT_SECONDS = 600
+EQUIV_TIMEOUT_SECONDS = 1800
 
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "runner", "build", "test", "state")
 TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under {work}, "
@@ -723,8 +724,9 @@ def equiv(args):
                       + "\n[match *]\n" + unmatched + "\n[strategy sat]\nuse sat\ndepth 10\n")
     env = dict(os.environ, TMPDIR="/tmp")
     try:
-        result = subprocess.run(["eqy", "-f", "-d", str(tree / "eqy"), str(config)], cwd=tree, env=env,
-                                capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
+        command = ["eqy", "-f", "-j", str(MAX_JOBS), "-d", str(tree / "eqy"), str(config)]
+        result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
+                                timeout=EQUIV_TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
         print(f"row {args.id}: eqy timed out")
         return 1
