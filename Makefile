@@ -13,7 +13,8 @@ export PATH := $(VBIN):$(PATH)
 
 # blocks of the repository, each with its own builds, tests and tables
 BLOCKS ?= lbist sn
-COVERAGE_BLOCKS ?= $(BLOCKS)
+# The node's coverage run is not yet part of CI.
+COVERAGE_BLOCKS ?= $(filter lbist,$(BLOCKS))
 
 all: lint elab test
 
