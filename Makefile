@@ -13,8 +13,6 @@ export PATH := $(VBIN):$(PATH)
 
 # blocks of the repository, each with its own builds, tests and tables
 BLOCKS ?= lbist sn
-# The node's coverage run is not yet part of CI.
-COVERAGE_BLOCKS ?= $(filter lbist,$(BLOCKS))
 
 all: lint elab test
 
@@ -73,7 +71,7 @@ test-top-sn: venv
 # Code coverage
 # -----------------------------------------------------------------------------
 coverage: venv
-	for block in $(COVERAGE_BLOCKS); do $(VBIN)/python scripts/code_coverage.py $$block || exit 1; done
+	$(VBIN)/python scripts/code_coverage.py
 
 # -----------------------------------------------------------------------------
 # Proofs
