@@ -71,7 +71,7 @@ test-top-sn: venv
 # Code coverage
 # -----------------------------------------------------------------------------
 coverage: venv
-	$(VBIN)/python scripts/code_coverage.py
+	for block in $(BLOCKS); do $(VBIN)/python scripts/code_coverage.py $$block || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Proofs

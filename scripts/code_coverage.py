@@ -8,9 +8,11 @@ import importlib.util
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -50,6 +52,52 @@ TOP_CONFIGS = ["default", "two"]
 
 TOP_RUNNER = ROOT / "dv" / "tests" / "run_tests.py"
 
+# =============================================================================
+# Scan network node
+# =============================================================================
+
+SN_BUILD = ROOT / "build" / "coverage_sn"
+SN_EXCLUSIONS = ROOT / "dv" / "code_coverage" / "sn_exclusions.txt"
+SN_COVER_POINTS = ROOT / "dv" / "code_coverage" / "sn_cover_points.txt"
+
+SN_UNIT_RUNNERS = {
+    "mbist": ROOT / "dv" / "sn" / "unit" / "mbist" / "run_mbist.py",
+    "bira": ROOT / "dv" / "sn" / "unit" / "bira" / "run_bira.py",
+    "bridge": ROOT / "dv" / "sn" / "unit" / "bridge" / "run_bridge.py",
+}
+
+SN_TOP_RUNNER = ROOT / "dv" / "sn" / "tests" / "run_sn_tests.py"
+
+# Unit builds, network configurations and, where a configuration changes
+# only the framing and the slices, test modules measured by default. The
+# others add no line, branch or cover point to these, and --all runs them.
+SN_UNIT_BUILDS = {"mbist": ("saturate",)}
+SN_SKIPPED_CONFIGS = ("mem1k", "r0c0", "r0c1", "r0c2", "r1c0", "r1c1", "r2c0")
+SN_CONFIG_MODULES = {
+    "w8": ("test_sn_packets", "test_sn_scan"),
+    "w32": ("test_sn_packets", "test_sn_scan"),
+}
+
+# The node's cover points count from this many edges of their clock on. The
+# flops start from random values, and the synchronized resets reach them only
+# after two edges, so a point could otherwise be hit by power-up state.
+SN_ARM_EDGES = 6
+
+# A simulation with coverage runs slower than the regression's.
+SN_TIMEOUT_FACTOR = 2
+
+
+def select_block(block):
+    """Point the shared paths at the node's files."""
+    global BUILD, DATA, COVER_DIR, EXCLUSIONS, COVER_POINTS
+    if block == "sn":
+        BUILD = SN_BUILD
+        DATA = BUILD / "data"
+        COVER_DIR = BUILD / "cover"
+        EXCLUSIONS = SN_EXCLUSIONS
+        COVER_POINTS = SN_COVER_POINTS
+
+
 def load_module(path):
     spec = importlib.util.spec_from_file_location(f"coverage_{path.stem}", path)
     module = importlib.util.module_from_spec(spec)
@@ -70,12 +118,13 @@ def relocate(path):
 class CoverageRunner:
     """Verilator runner that builds with coverage and keeps each run's data."""
 
-    def __init__(self, label, cover_files):
+    def __init__(self, label, cover_files, data_name=None):
         from cocotb_tools.runner import get_runner
 
         self.runner = get_runner("verilator")
         self.label = label
         self.cover_files = cover_files
+        self.data_name = data_name
         self.runs = 0
 
     def build(self, **kwargs):
@@ -101,7 +150,7 @@ class CoverageRunner:
         kwargs["test_dir"] = test_dir
         if kwargs.get("results_xml"):
             kwargs["results_xml"] = str(relocate(kwargs["results_xml"]))
-        name = kwargs.get("testcase") or f"run{self.runs}"
+        name = self.data_name or kwargs.get("testcase") or f"run{self.runs}"
         if isinstance(name, (list, tuple)):
             name = "_".join(name)
         self.runs += 1
@@ -173,6 +222,130 @@ def run_top(configs, selected, cover_files, jobs, failures):
                     failures.append(f"top_{name}/{test}: no coverage data")
 
 
+def run_sn_units(cover_files, every, failures):
+    for unit, path in SN_UNIT_RUNNERS.items():
+        module = load_module(path)
+        for name, build in module.BUILDS.items():
+            if not every and name not in SN_UNIT_BUILDS.get(unit, ()):
+                continue
+            label = f"unit_{unit}_{name}"
+            # one simulation per build, named by the build
+            module.get_runner = lambda simulator, label=label: CoverageRunner(label, cover_files, "all")
+            started = time.monotonic()
+            try:
+                tests, failed = module.run(name, *build)
+            except Exception as error:
+                failures.append(f"{label}: {first_line(error)}")
+                print(f"ERROR {label}: {first_line(error)}", flush=True)
+                continue
+            verdict = "PASS" if failed == 0 and tests > 0 else "FAIL"
+            if verdict != "PASS":
+                failures.append(f"{label}: {failed} of {tests} tests failed")
+            print(f"{verdict:5} {label} ({tests} tests, {time.monotonic() - started:.0f} s)", flush=True)
+
+
+def load_sn_runner():
+    module = load_module(SN_TOP_RUNNER)
+    module.BUILD = BUILD / "top"
+    return module
+
+
+def sn_configs(every):
+    """The network runner's configurations, with those of the test modules."""
+    module = load_sn_runner()
+    module.discover()
+    return [name for name in module.CONFIGS if every or name not in SN_SKIPPED_CONFIGS]
+
+
+def sn_worker(name, test_module, test):
+    """Runs one network test with coverage, in a process of its own."""
+    module = load_sn_runner()
+    module.discover()
+    module.get_runner = lambda: CoverageRunner(f"top_{name}", {})
+    module.worker(name, test_module, test)
+
+
+def run_sn_test(module, name, test_module, test):
+    """One network test in a worker process; returns verdict, time and message."""
+    test_dir = module.BUILD / name / test
+    results = test_dir / "results.xml"
+    started = time.monotonic()
+    command = [sys.executable, str(Path(__file__).resolve()), "sn", "--sn-worker", name, test_module, test]
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
+    timeout = module.TEST_TIMEOUT_S * SN_TIMEOUT_FACTOR
+    try:
+        _, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return "ERROR", time.monotonic() - started, f"timed out after {timeout} s"
+    elapsed = time.monotonic() - started
+    if not results.exists():
+        tail = (stderr or "").strip().splitlines()[-1:] or ["no results file"]
+        return "ERROR", elapsed, f"no results: {tail[0]}"
+    verdict, message = "ERROR", "test not found in results"
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        if case.get("name", "").endswith(test):
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            if problem is None:
+                verdict, message = "PASS", ""
+            else:
+                verdict, message = "FAIL", (problem.get("message") or problem.text or "").strip()
+    if verdict == "PASS" and process.returncode != 0:
+        verdict, message = "ERROR", first_line(stderr) or f"worker exit code {process.returncode}"
+    return verdict, elapsed, message
+
+
+def run_sn_top(configs, selected, cover_files, jobs, every, failures):
+    module = load_sn_runner()
+    tests = module.discover()
+    known = module.load_known()
+    paths = [SN_TOP_RUNNER.parent, SN_TOP_RUNNER.parents[1] / "model", ROOT / "dv" / "model"]
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(path) for path in paths] + [os.environ.get("PYTHONPATH", "")])
+    os.environ.setdefault("TMPDIR", "/tmp")
+    memory_model = SN_TOP_RUNNER.parents[1] / "tb" / "mlb_sn_tb_mem.sv"
+    for name in configs:
+        if name not in module.CONFIGS:
+            failures.append(f"top_{name}: no such network configuration")
+            continue
+        modules = None if every else SN_CONFIG_MODULES.get(name)
+        entries = [(test_module, test) for test_module, test, names in tests
+                   if name in names and (not selected or test in selected)
+                   and (modules is None or test_module in modules)]
+        if not entries:
+            continue
+        started = time.monotonic()
+        (module.BUILD / name).mkdir(parents=True, exist_ok=True)
+        module.get_runner = lambda name=name: CoverageRunner(f"top_{name}", cover_files)
+        try:
+            module.build(name, memory_model, RTL / "mlb_sn.f", RTL / "mlb_sn_sva.f")
+        except Exception as error:
+            failures.append(f"top_{name}: build failed: {first_line(error)}")
+            print(f"ERROR top_{name}: build failed", flush=True)
+            continue
+        print(f"built top_{name} in {time.monotonic() - started:.0f} s", flush=True)
+
+        def one(entry, name=name):
+            return entry[1], run_sn_test(module, name, *entry)
+
+        with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+            for test, (verdict, elapsed, message) in pool.map(one, entries):
+                reason = module.known_reason(known, name, test)
+                shown = "KNOWN" if verdict == "FAIL" and reason is not None else verdict
+                print(f"{shown:5} top_{name} {test} ({elapsed:.1f} s)", flush=True)
+                if shown == "KNOWN":
+                    print(f"      known failure: {reason}", flush=True)
+                elif verdict != "PASS":
+                    failures.append(f"top_{name}/{test}: {verdict} {first_line(message)}")
+                elif reason is not None:
+                    failures.append(f"top_{name}/{test}: listed as a known failure but passes")
+                if verdict in ("PASS", "FAIL") and not (DATA / f"top_{name}__{test}.dat").is_file():
+                    failures.append(f"top_{name}/{test}: no coverage data")
+
+
 def first_line(text):
     lines = str(text).strip().splitlines()
     return lines[0][:200] if lines else ""
@@ -202,7 +375,7 @@ def read_cover_points():
     return points
 
 
-def write_cover_modules(points):
+def write_cover_modules(points, arm_edges=0):
     """One bound module per target, holding a labelled cover property per point."""
     COVER_DIR.mkdir(parents=True, exist_ok=True)
     by_module = defaultdict(list)
@@ -217,8 +390,14 @@ def write_cover_modules(points):
         lines = [f"module {checker} ("]
         lines += [f"    input logic {clock}," for clock in clocks]
         lines += [f"    input logic [{len(rows) - 1}:0] hit", ");"]
+        guards = {clock: "" for clock in clocks}
+        for clock in clocks if arm_edges else []:
+            lines += [f"  logic [3:0] edges_{clock} = 4'd0;",
+                      f"  always @(posedge {clock}) if (edges_{clock} != 4'd{arm_edges}) "
+                      f"edges_{clock} <= edges_{clock} + 4'd1;"]
+            guards[clock] = f"edges_{clock} == 4'd{arm_edges} && "
         for index, (name, clock, _) in enumerate(rows):
-            lines.append(f"  {name}: cover property (@(posedge {clock}) hit[{index}]);")
+            lines.append(f"  {name}: cover property (@(posedge {clock}) {guards[clock]}hit[{index}]);")
         lines += ["endmodule", "", f"bind {module} {checker} u_{checker} ("]
         lines += [f"    .{clock}({clock})," for clock in clocks]
         terms = ",\n      ".join(f"({expression})" for _, _, expression in reversed(rows))
@@ -380,15 +559,17 @@ def compress(numbers):
 
 
 def report_cover_points(points, user):
-    print(f"\n{'Cover point':34}  {'Module':14}  {'Hits':>8}")
-    print(f"{'-' * 34}  {'-' * 14}  {'-' * 8}")
+    name_width = max([34] + [len(point[0]) for point in points])
+    module_width = max([14] + [len(point[1]) for point in points])
+    print(f"\n{'Cover point':{name_width}}  {'Module':{module_width}}  {'Hits':>8}")
+    print(f"{'-' * name_width}  {'-' * module_width}  {'-' * 8}")
     missed = []
     for name, module, _, _ in points:
         if name not in user:
             missed.append(f"cover point {name} was not built into any run")
-            print(f"{name:34}  {module:14}  {'absent':>8}")
+            print(f"{name:{name_width}}  {module:{module_width}}  {'absent':>8}")
             continue
-        print(f"{name:34}  {module:14}  {user[name]:8}")
+        print(f"{name:{name_width}}  {module:{module_width}}  {user[name]:8}")
         if user[name] == 0:
             missed.append(f"cover point {name} was not hit")
     return missed
@@ -400,12 +581,21 @@ def report_cover_points(points, user):
 
 def main():
     parser = argparse.ArgumentParser(description="Measure RTL coverage over the unit and top-level tests")
+    parser.add_argument("block", nargs="?", choices=("lbist", "sn"), default="lbist",
+                        help="lbist (default) or sn, the scan network node")
     parser.add_argument("--config", action="append", help="top-level configuration (default: the coverage set)")
     parser.add_argument("--test", action="append", help="top-level test to run (default: all)")
     parser.add_argument("--no-units", action="store_true", help="skip the unit benches")
     parser.add_argument("--report-only", action="store_true", help="reuse the data of the last run")
     parser.add_argument("--jobs", type=int, default=2, help="top-level tests run at once")
+    parser.add_argument("--all", action="store_true", help="sn: every unit build, network configuration and test")
+    parser.add_argument("--sn-worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
     args = parser.parse_args()
+
+    select_block(args.block)
+    if args.sn_worker:
+        sn_worker(*args.sn_worker)
+        return 0
 
     started = time.monotonic()
     for tool in ("verilator", "verilator_coverage"):
@@ -422,10 +612,17 @@ def main():
         if DATA.exists():
             shutil.rmtree(DATA)
         DATA.mkdir(parents=True)
-        cover_files = write_cover_modules(points_list)
-        if not args.no_units:
-            run_units(cover_files, failures)
-        run_top(args.config or TOP_CONFIGS, args.test, cover_files, args.jobs, failures)
+        if args.block == "sn":
+            cover_files = write_cover_modules(points_list, SN_ARM_EDGES)
+            if not args.no_units:
+                run_sn_units(cover_files, args.all, failures)
+            configs = args.config or sn_configs(args.all)
+            run_sn_top(configs, args.test, cover_files, args.jobs, args.all, failures)
+        else:
+            cover_files = write_cover_modules(points_list)
+            if not args.no_units:
+                run_units(cover_files, failures)
+            run_top(args.config or TOP_CONFIGS, args.test, cover_files, args.jobs, failures)
 
     files = sorted(DATA.glob("*.dat")) if DATA.is_dir() else []
     if not files:

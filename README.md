@@ -267,6 +267,9 @@ in the last column.
 | Top-level runs from random initial state, 11 configurations | all pass | 182 of 182 | make test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 30 | make test |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (897) | make coverage |
+| RTL branch coverage | at least 90 % | 100 % (335) | make coverage |
+| Test-plan cover points | all | 151 of 151 | make coverage |
 | Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing) | all proved | 3 unbounded proofs and 3 covers pass | make formal |
 | Mutants (30 rows drawn across the nine units) | all killed or proved equivalent | 29 killed, 1 proved equivalent | make mutants |
 
@@ -277,7 +280,6 @@ The node is not yet released. The items below are open.
 | Item | Reason |
 |---|---|
 | Area over the plan's limit (6,265 cells flat against 5,000) | One implementation so far. The redundancy analysis (1,916 cells against 900) and the March engine (1,255 against 600) are the largest excesses. The datasheet's features are all built. |
-| Node code coverage not in CI | The node's line, branch and cover-point coverage is not yet measured by `make coverage`, so no coverage figure is claimed for it. |
 | No layout of the node | `make pnr` lays out the LBIST only. The node has been synthesized and timed, not placed and routed. |
 | Core must not raise quiesce_ack after quiesce_req falls | After an abandoned entry the node returns to idle as soon as it sees quiesce_ack low, so an acknowledge still in the synchronizer could be taken by a new entry. The datasheet states this as an integration rule. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
