@@ -757,8 +757,11 @@ Code  Name               Meaning
 
 When the run ends without abort, mbist_pass is set if every selected
 memory is GOOD or REPAIRED and mbist_fail is set otherwise. Either is set
-in the cycle mbist_active falls, together with STATUS.BIST_DONE. After an
-abort neither is set.
+in the cycle mbist_active falls, together with STATUS.BIST_DONE. An ABORT
+that stops the run leaves both clear. An ABORT that commits in the cycle in
+which the last selected memory's last pass is decided, or later during the
+exit, no longer stops the run (section 6.5), so mbist_pass or mbist_fail is
+set as without it.
 
 Abort
 -----
