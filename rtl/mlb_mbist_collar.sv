@@ -41,6 +41,7 @@ module mlb_mbist_collar
   end
 
   logic                  engine_en;
+  logic                  compare_hit;
   logic [DATA_WIDTH-1:0] read_data;
 
   // ==========================================================================
@@ -67,14 +68,9 @@ module mlb_mbist_collar
   // ==========================================================================
   // Compare
   // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fail_bits <= '0;
-    end else if (mem.cmp_valid && mem.cmp_sel == SELF) begin
-      fail_bits <= read_data ^ mem.expected;
-    end else begin
-      fail_bits <= '0;
-    end
-  end
+  // The failing bits leave unregistered and the engine registers the OR of
+  // all collars once. They are zero in reset, so that register needs none.
+  assign compare_hit = rst_n && mem.cmp_valid && (mem.cmp_sel == SELF);
+  assign fail_bits   = (read_data ^ mem.expected) & {DATA_WIDTH{compare_hit}};
 
 endmodule

@@ -28,7 +28,7 @@ interface mlb_mbist_mem_if #(
   // --------------------------------------------------------------------------
   // Compare results, from each mlb_mbist_collar
   // --------------------------------------------------------------------------
-  // Registered failing bits, one cycle after cmp_valid, zero otherwise.
+  // Failing bits in the cycle of cmp_valid, zero otherwise and in reset.
   // Each collar drives its own entry through a port.
   logic [     DATA_WIDTH-1:0] fail_bits [NUM_MEMS];
 

@@ -44,6 +44,12 @@ module mlb_mbist_seq
 
   localparam logic [DATA_WIDTH-1:0] ODD_BITS = odd_bits();
 
+  // address steps between a read and its compare
+  localparam int unsigned LAG_WIDTH = $clog2(COMPARE_DEPTH + 1);
+
+  // result codes stored without their constant top bit
+  localparam int unsigned CODE_WIDTH = $clog2(RESULT_FAIL_AFTER_REPAIR + 1);
+
   seq_state_e                            state;
   seq_state_e                            state_next;
 
@@ -69,7 +75,7 @@ module mlb_mbist_seq
   logic                                  in_flight;
   logic                                  repair_found;
   logic                                  finish;
-  logic       [        RESULT_WIDTH-1:0] finish_code;
+  logic       [          CODE_WIDTH-1:0] finish_code;
   logic                                  start_run;
   logic                                  stop_last;
   logic                                  row_term;
@@ -80,18 +86,21 @@ module mlb_mbist_seq
   logic       [        RECORD_DEPTH-1:0] read_pipe;
   logic       [       COMPARE_DEPTH-1:0] flip_pipe;
   logic       [        RECORD_DEPTH-1:0] advance_pipe;
-  logic       [        RECORD_DEPTH-1:0] down_pipe;
-  logic       [          ADDR_WIDTH-1:0] record_index;
+  logic       [       COMPARE_DEPTH-1:0] down_pipe;
+  logic       [           LAG_WIDTH-1:0] lag;
+  logic       [          ADDR_WIDTH-1:0] compare_addr;
+  logic       [          DATA_WIDTH-1:0] compare_bits;
+  logic                                  compare_fail;
   logic       [          ADDR_WIDTH-1:0] record_addr;
   logic       [          DATA_WIDTH-1:0] record_bits;
   logic                                  record_valid;
   logic                                  record_counted;
+  logic       [            NUM_MEMS-1:0] saturated;
 
-  logic       [        RESULT_WIDTH-1:0] results         [NUM_MEMS];
+  logic                                  run_clear;
+  logic       [          CODE_WIDTH-1:0] results         [NUM_MEMS];
   logic       [MEM_FAIL_COUNT_WIDTH-1:0] fail_counts     [NUM_MEMS];
-  logic       [MEM_FAIL_COUNT_WIDTH-1:0] count_current;
-  logic       [MEM_FAIL_COUNT_WIDTH-1:0] count_next;
-  logic                                  count_full;
+  logic                                  first_take;
   logic                                  first_valid;
   logic       [     MEM_INDEX_WIDTH-1:0] first_mem;
   logic       [          ADDR_WIDTH-1:0] first_addr;
@@ -150,6 +159,7 @@ module mlb_mbist_seq
   assign in_flight = (|read_pipe) || (|advance_pipe);
   assign repair_found = pass_failed && mbist.repair_en && ra.repairable;
   assign start_run = (state == SEQ_IDLE) && mbist.start;
+  assign run_clear = !rst_n || start_run;
 
   // a memory is finished unless a verify pass follows
   assign finish = (state == SEQ_DRAIN && !in_flight && verify)
@@ -157,13 +167,13 @@ module mlb_mbist_seq
 
   always_comb begin
     if (verify) begin
-      finish_code = pass_failed ? RESULT_FAIL_AFTER_REPAIR : RESULT_REPAIRED;
+      finish_code = CODE_WIDTH'(pass_failed ? RESULT_FAIL_AFTER_REPAIR : RESULT_REPAIRED);
     end else if (!pass_failed) begin
-      finish_code = RESULT_GOOD;
+      finish_code = CODE_WIDTH'(RESULT_GOOD);
     end else if (!mbist.repair_en) begin
-      finish_code = RESULT_FAIL;
+      finish_code = CODE_WIDTH'(RESULT_FAIL);
     end else begin
-      finish_code = RESULT_UNREPAIRABLE;
+      finish_code = CODE_WIDTH'(RESULT_UNREPAIRABLE);
     end
   end
 
@@ -286,29 +296,20 @@ module mlb_mbist_seq
   // so the last address of every element wraps it back to zero.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      element      <= '0;
-      op           <= '0;
-      index        <= '0;
-      record_index <= '0;
+      element <= '0;
+      op      <= '0;
+      index   <= '0;
     end else if (state == SEQ_PASS) begin
-      element      <= '0;
-      op           <= '0;
-      index        <= '0;
-      record_index <= '0;
-    end else begin
-      if (running) begin
-        op <= op_last ? '0 : op + 1'b1;
-        if (op_last) begin
-          index <= index + 1'b1;
-        end
-        if (element_end) begin
-          element <= element + 1'b1;
-        end
+      element <= '0;
+      op      <= '0;
+      index   <= '0;
+    end else if (running) begin
+      op <= op_last ? '0 : op + 1'b1;
+      if (op_last) begin
+        index <= index + 1'b1;
       end
-
-      // replays the address steps at the fail record's delay
-      if (advance_pipe[RECORD_DEPTH-1]) begin
-        record_index <= record_index + 1'b1;
+      if (element_end) begin
+        element <= element + 1'b1;
       end
     end
   end
@@ -328,8 +329,19 @@ module mlb_mbist_seq
 
   always_ff @(posedge clk) begin
     flip_pipe <= COMPARE_DEPTH'({flip_pipe, flip});
-    down_pipe <= RECORD_DEPTH'({down_pipe, element_down});
+    down_pipe <= COMPARE_DEPTH'({down_pipe, element_down});
   end
+
+  // The counter has stepped once for every advance since the read under
+  // compare, and a pass never starts with a read in flight.
+  always_comb begin
+    lag = '0;
+    for (int k = 0; k < COMPARE_DEPTH; k++) begin
+      lag = lag + LAG_WIDTH'(advance_pipe[k]);
+    end
+  end
+
+  assign compare_addr  = (index - ADDR_WIDTH'(lag)) ^ {ADDR_WIDTH{down_pipe[COMPARE_DEPTH-1]}};
 
   // ==========================================================================
   // Memory requests
@@ -348,15 +360,30 @@ module mlb_mbist_seq
   // ==========================================================================
   // Only the collar under compare has non-zero bits, so an OR selects it.
   always_comb begin
-    record_bits = '0;
+    compare_bits = '0;
     for (int m = 0; m < NUM_MEMS; m++) begin
-      record_bits = record_bits | mem.fail_bits[m];
+      compare_bits = compare_bits | mem.fail_bits[m];
     end
   end
 
-  assign record_valid   = |record_bits;
+  assign compare_fail = |compare_bits;
+
+  // The collars hold their failing bits at zero in reset and when not
+  // comparing, so the record bits need no reset of their own.
+  always_ff @(posedge clk) begin
+    record_addr <= compare_addr;
+    record_bits <= compare_bits;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+    end else begin
+      record_valid <= compare_fail;
+    end
+  end
+
   assign record_counted = record_valid && !verify;
-  assign record_addr    = record_index ^ {ADDR_WIDTH{down_pipe[RECORD_DEPTH-1]}};
 
   assign ra.mem         = current;
   assign ra.pass_start  = (state == SEQ_PASS) && !verify;
@@ -380,48 +407,57 @@ module mlb_mbist_seq
   assign ra.restore     = mbist.repair_en && ((finish && pass_failed) || (stop_last && |remaining));
 
   // ==========================================================================
-  // Fail counts and first fail
+  // Fail counts
   // ==========================================================================
-  always_comb begin
-    count_current = '0;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (current_hot[m]) begin
-        count_current = count_current | fail_counts[m];
-      end
-    end
-  end
+  // Every memory adds its step into its own count as a carry, which is
+  // cheaper than a shared incrementer with a select and a hold per bit.
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_count
+    logic                            step;
+    logic [MEM_FAIL_COUNT_WIDTH-1:0] count;
 
-  assign count_next = count_current + 1'b1;
-  assign count_full = &count_current;
+    assign saturated[m] = &count;
+    assign step         = record_counted && current_hot[m] && !saturated[m];
 
-  always_ff @(posedge clk) begin
-    for (int m = 0; m < NUM_MEMS; m++) begin
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        fail_counts[m] <= '0;
+        count <= '0;
       end else if (start_run) begin
-        fail_counts[m] <= '0;
-      end else if (record_counted && current_hot[m] && !count_full) begin
-        fail_counts[m] <= count_next;
+        count <= '0;
+      end else begin
+        count <= count + MEM_FAIL_COUNT_WIDTH'(step);
       end
     end
+
+    assign fail_counts[m] = count;
   end
+
+  // ==========================================================================
+  // First fail
+  // ==========================================================================
+  // The record is taken at the compare, a cycle before the fail record
+  // leaves for the analysis. The failing bits are zero in reset and in idle,
+  // so loading them also clears them.
+  assign first_take = compare_fail && !verify && !first_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_valid <= 1'b0;
       first_mem   <= '0;
       first_addr  <= '0;
-      first_bits  <= '0;
     end else if (start_run) begin
       first_valid <= 1'b0;
       first_mem   <= '0;
       first_addr  <= '0;
-      first_bits  <= '0;
-    end else if (record_counted && !first_valid) begin
+    end else if (first_take) begin
       first_valid <= 1'b1;
       first_mem   <= current;
-      first_addr  <= record_addr;
-      first_bits  <= record_bits;
+      first_addr  <= compare_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_clear || first_take) begin
+      first_bits <= compare_bits;
     end
   end
 
@@ -431,9 +467,9 @@ module mlb_mbist_seq
   always_ff @(posedge clk) begin
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (!rst_n) begin
-        results[m] <= RESULT_NOT_RUN;
+        results[m] <= CODE_WIDTH'(RESULT_NOT_RUN);
       end else if (start_run) begin
-        results[m] <= RESULT_NOT_RUN;
+        results[m] <= CODE_WIDTH'(RESULT_NOT_RUN);
       end else if (finish && current_hot[m]) begin
         results[m] <= finish_code;
       end
@@ -445,7 +481,7 @@ module mlb_mbist_seq
   // ==========================================================================
   for (genvar m = 0; m < MAX_MEMS; m++) begin : g_result
     if (m < NUM_MEMS) begin : g_present
-      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]                     = results[m];
+      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'(results[m]);
       assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = fail_counts[m];
     end else begin : g_absent
       assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]                     = RESULT_NOT_RUN;

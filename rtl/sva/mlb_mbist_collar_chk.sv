@@ -73,20 +73,13 @@ module mlb_mbist_collar_chk
   // ==========================================================================
   // read_history[s] is an engine read s + 1 edges ago
   logic [READ_LATENCY:0] read_history;
-  logic                  compare_q;
-  logic [DATA_WIDTH-1:0] read_data_q;
-  logic [DATA_WIDTH-1:0] expected_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_history <= '0;
-      compare_q    <= 1'b0;
     end else begin
       read_history <= (READ_LATENCY + 1)'({read_history, engine_read});
-      compare_q    <= compare_hit;
     end
-    read_data_q <= read_data;
-    expected_q  <= expected;
   end
 
   // ==========================================================================
@@ -124,12 +117,16 @@ module mlb_mbist_collar_chk
   // ==========================================================================
   // Compare
   // ==========================================================================
-  fail_bits_after_compare :
-  assert property (@(posedge clk) disable iff (!checking) fail_bits != '0 |-> compare_q);
+  fail_bits_only_in_compare :
+  assert property (@(posedge clk) disable iff (!checking) fail_bits != '0 |-> compare_hit);
 
   fail_bits_value :
   assert property (@(posedge clk) disable iff (!checking)
-    compare_q |-> fail_bits == (read_data_q ^ expected_q));
+    compare_hit |-> fail_bits == (read_data ^ expected));
+
+  // the engine's record register takes no reset of its own
+  fail_bits_zero_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> fail_bits == '0);
 
 endmodule
 

@@ -7,6 +7,7 @@ module mlb_mbist_seq_chk
 #(
   parameter int unsigned NUM_MEMS     = 2,
   parameter int unsigned ADDR_WIDTH   = 10,
+  parameter int unsigned DATA_WIDTH   = 32,
   parameter int unsigned READ_LATENCY = 1
 ) (
   input logic clk,
@@ -39,6 +40,7 @@ module mlb_mbist_seq_chk
   input logic [MEM_INDEX_WIDTH-1:0] ra_mem,
   input logic                       ra_fail_valid,
   input logic [     ADDR_WIDTH-1:0] ra_fail_addr,
+  input logic [     DATA_WIDTH-1:0] ra_fail_bits,
   input logic                       ra_done,
   input logic                       ra_repairable,
   input logic                       ra_clear,
@@ -51,6 +53,7 @@ module mlb_mbist_seq_chk
   input logic                      pass_begin,
   input logic                      in_flight,
   input logic                      verify,
+  input logic                      compare_fail,
   input logic                      record_valid,
   input logic [OP_COUNT_WIDTH-1:0] element_count,
   input logic                      finish,
@@ -173,6 +176,19 @@ module mlb_mbist_seq_chk
   record_only_in_test_pass :
   assert property (@(posedge clk) disable iff (!checking) ra_fail_valid |-> !verify && record_valid);
 
+  // the first failing bits clear by loading the compare bits, so these are zero
+  no_compare_in_idle :
+  assert property (@(posedge clk) disable iff (!checking) idle |-> !compare_fail);
+
+  first_fail_is_first_record :
+  assert property (@(posedge clk) disable iff (!checking) $rose(
+      first_valid
+  ) |-> ra_fail_valid && first_mem == ra_mem && first_addr == MAX_ADDR_WIDTH'(ra_fail_addr) &&
+      first_bits == MAX_DATA_WIDTH'(ra_fail_bits));
+
+  first_fail_before_record :
+  assert property (@(posedge clk) disable iff (!checking) ra_fail_valid |-> first_valid);
+
   // ==========================================================================
   // Analysis handshake
   // ==========================================================================
@@ -289,6 +305,7 @@ endmodule
 bind mlb_mbist_seq mlb_mbist_seq_chk #(
   .NUM_MEMS    (NUM_MEMS),
   .ADDR_WIDTH  (ADDR_WIDTH),
+  .DATA_WIDTH  (DATA_WIDTH),
   .READ_LATENCY(READ_LATENCY)
 ) u_mlb_mbist_seq_chk (
   .clk          (clk),
@@ -315,6 +332,7 @@ bind mlb_mbist_seq mlb_mbist_seq_chk #(
   .ra_mem       (ra.mem),
   .ra_fail_valid(ra.fail_valid),
   .ra_fail_addr (ra.fail_addr),
+  .ra_fail_bits (ra.fail_bits),
   .ra_done      (ra.done),
   .ra_repairable(ra.repairable),
   .ra_clear     (ra.clear),
@@ -325,6 +343,7 @@ bind mlb_mbist_seq mlb_mbist_seq_chk #(
   .pass_begin   (state == SEQ_PASS),
   .in_flight    (in_flight),
   .verify       (verify),
+  .compare_fail (compare_fail),
   .record_valid (record_valid),
   .element_count(element_count),
   .finish       (finish),
