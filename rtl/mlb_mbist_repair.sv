@@ -94,13 +94,35 @@ module mlb_mbist_repair
 
   end else begin : g_spares
     logic [               MEM_BITS-1:0] write_image;
-    logic [               MEM_BITS-1:0] fill_image;
     logic                               shift;
+    logic                               take_active;
+    logic                               take_write;
+    logic                               take_shift;
+    logic                               take_fill;
+    logic                               take_copy;
     logic [             CHAIN_BITS-1:0] shifted;
     logic [NUM_MEMS*REG_DATA_WIDTH-1:0] read_parts;
 
-    assign shift   = repair_shift && !regs.bist_active;
-    assign shifted = {repair_si, staging[CHAIN_BITS-1:1]};
+    assign shift       = repair_shift && !regs.bist_active;
+    assign shifted     = {repair_si, staging[CHAIN_BITS-1:1]};
+
+    // ========================================================================
+    // Load selects
+    // ========================================================================
+    // The clock gates pick the group that loads, so a select only names the
+    // source and one select serves every memory. This holds because the
+    // sources never meet. The engine strobes come only while the BIST runs,
+    // the register file refuses a write while the BIST runs or the chain
+    // shifts, and an update or APPLY never meets an engine strobe.
+    //
+    // The stages have no reset branch. Every gate is open in reset and every
+    // select is low, so each stage loads zeros. A reset branch would put a
+    // second reset gate in front of every bit.
+    assign take_active = rst_n && ra.commit;
+    assign take_write  = rst_n && regs.write;
+    assign take_shift  = rst_n && shift;
+    assign take_fill   = rst_n && ra.load && !ra.clear;
+    assign take_copy   = rst_n && !ra.load && !ra.clear;
 
     // ========================================================================
     // Images of one memory from the analysis and from a register write
@@ -143,11 +165,6 @@ module mlb_mbist_repair
       assign unused_cols = ^{ra.col_enable, ra.col_index[0]};
     end
 
-    // A clear loads a zero image through the same path as a load, so no bit
-    // needs its own clear gate. The image is zero in reset too, which lets
-    // synthesis share it with the reset branch.
-    assign fill_image = (!rst_n || ra.clear) ? '0 : alloc_image;
-
     // ========================================================================
     // Memories
     // ========================================================================
@@ -160,6 +177,7 @@ module mlb_mbist_repair
       logic                                         commit_this;
       logic                                         copy_this;
       logic                                         active_clk;
+      logic [    MEM_BITS-1:0]                      active_next;
       logic [    MEM_BITS-1:0]                      active_q;
       logic [    MEM_BITS-1:0]                      stage;
       logic [ROWS_PER_REG-1:0][ROW_ENTRY_WIDTH-1:0] rows_read;
@@ -174,15 +192,18 @@ module mlb_mbist_repair
       // Stages
       // ======================================================================
       // Each group of flops loads through its own clock gate, so no bit needs
-      // a hold multiplexer. The gates stay open in reset. The engine's
-      // strobes come only while writes are refused and the chain holds, and
-      // they win over both.
+      // a hold multiplexer.
       if (SPARE_ROWS > 0) begin : g_row_stage
         logic                  write_rows;
         logic                  stage_clk;
+        logic [ROW_FIELDS-1:0] rows_next;
         logic [ROW_FIELDS-1:0] rows_q;
 
         assign write_rows = regs.write && (regs.index == ROWS_INDEX);
+
+        assign rows_next   = ({ROW_FIELDS{take_active}} & active_q[ROW_FIELDS-1:0])
+            | ({ROW_FIELDS{take_write}} & write_image[ROW_FIELDS-1:0])
+            | ({ROW_FIELDS{take_shift}} & shifted[mem*MEM_BITS+:ROW_FIELDS]);
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
@@ -191,15 +212,7 @@ module mlb_mbist_repair
         );
 
         always_ff @(posedge stage_clk) begin
-          if (!rst_n) begin
-            rows_q <= '0;
-          end else if (commit_this) begin
-            rows_q <= active_q[ROW_FIELDS-1:0];
-          end else if (write_rows) begin
-            rows_q <= write_image[ROW_FIELDS-1:0];
-          end else begin
-            rows_q <= shifted[mem*MEM_BITS+:ROW_FIELDS];
-          end
+          rows_q <= rows_next;
         end
 
         assign staging[mem*MEM_BITS+:ROW_FIELDS] = rows_q;
@@ -208,9 +221,14 @@ module mlb_mbist_repair
       if (SPARE_COLS > 0) begin : g_col_stage
         logic                  write_cols;
         logic                  stage_clk;
+        logic [COL_FIELDS-1:0] cols_next;
         logic [COL_FIELDS-1:0] cols_q;
 
         assign write_cols = regs.write && (regs.index == COLS_INDEX);
+
+        assign cols_next   = ({COL_FIELDS{take_active}} & active_q[MEM_BITS-1:ROW_FIELDS])
+            | ({COL_FIELDS{take_write}} & write_image[MEM_BITS-1:ROW_FIELDS])
+            | ({COL_FIELDS{take_shift}} & shifted[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS]);
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
@@ -219,19 +237,14 @@ module mlb_mbist_repair
         );
 
         always_ff @(posedge stage_clk) begin
-          if (!rst_n) begin
-            cols_q <= '0;
-          end else if (commit_this) begin
-            cols_q <= active_q[MEM_BITS-1:ROW_FIELDS];
-          end else if (write_cols) begin
-            cols_q <= write_image[MEM_BITS-1:ROW_FIELDS];
-          end else begin
-            cols_q <= shifted[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS];
-          end
+          cols_q <= cols_next;
         end
 
         assign staging[mem*MEM_BITS+ROW_FIELDS+:COL_FIELDS] = cols_q;
       end
+
+      // a clear opens the gate with both selects low and loads zeros
+      assign active_next = ({MEM_BITS{take_fill}} & alloc_image) | ({MEM_BITS{take_copy}} & stage);
 
       mlb_clock_gate u_active_gate (
         .clk_i   (clk),
@@ -240,13 +253,7 @@ module mlb_mbist_repair
       );
 
       always_ff @(posedge active_clk) begin
-        if (!rst_n) begin
-          active_q <= '0;
-        end else if (fill_this) begin
-          active_q <= fill_image;
-        end else begin
-          active_q <= stage;
-        end
+        active_q <= active_next;
       end
 
       assign active[mem*MEM_BITS+:MEM_BITS] = active_q;
@@ -278,8 +285,9 @@ module mlb_mbist_repair
         end
       end
 
-      assign read_parts[mem*REG_DATA_WIDTH+:REG_DATA_WIDTH] = (regs.index == ROWS_INDEX) ? rows_read
-          : (regs.index == COLS_INDEX) ? cols_read : '0;
+      assign read_parts[mem*REG_DATA_WIDTH+:REG_DATA_WIDTH] =
+          ({REG_DATA_WIDTH{regs.index == ROWS_INDEX}} & rows_read)
+          | ({REG_DATA_WIDTH{regs.index == COLS_INDEX}} & cols_read);
 
       if (SPARE_ROWS > 0) begin : g_rows
         for (genvar slot = 0; slot < SPARE_ROWS; slot++) begin : g_slot

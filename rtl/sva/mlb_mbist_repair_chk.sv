@@ -82,6 +82,16 @@ module mlb_mbist_repair_chk
     load || clear || commit || restore |-> bist_active && !write);
 
   // ==========================================================================
+  // Sources kept apart for the shared load selects
+  // ==========================================================================
+  write_alone :
+  assert property (@(posedge clk) disable iff (!checking) write |-> !repair_shift && !bist_active);
+
+  apply_apart_from_engine :
+  assert property (@(posedge clk) disable iff (!checking)
+    apply |-> !(load || clear || commit || restore));
+
+  // ==========================================================================
   // Active stage
   // ==========================================================================
   // The repair ports change only on an update, never from a shift or a write.
