@@ -44,6 +44,7 @@ module mlb_sn_link
   link_state_e                                         header_state;
   logic        [PACKET_WORDS_WIDTH-1:0]                index;
   logic        [PACKET_WORDS_WIDTH-1:0]                index_next;
+  logic        [PACKET_WORDS_WIDTH-1:0]                index_carry;
   logic        [    REG_ADDR_WIDTH-1:0]                addr;
   logic                                                capture;
   logic                                                read_request;
@@ -83,7 +84,17 @@ module mlb_sn_link
     assign data_last = 1'b1;
   end
 
-  assign index_next   = index + 1'b1;
+  // ripple increment
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int unsigned i = 0; i < PACKET_WORDS_WIDTH; i++) begin
+      index_carry[i] = carry;
+      carry          = carry && index[i];
+    end
+  end
+
+  assign index_next   = index ^ index_carry;
   assign payload_last = (index_next == ctl.packet_words);
 
   // ==========================================================================

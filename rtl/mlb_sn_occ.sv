@@ -34,7 +34,8 @@ module mlb_sn_occ
   // ==========================================================================
   // Pulse sequence
   // ==========================================================================
-  // count holds the settle cycles left before the launch pulse
+  // count holds the settle cycles left before the launch pulse, counted
+  // down to one
   always_comb begin
     state_next = state;
     count_next = count;
@@ -54,11 +55,11 @@ module mlb_sn_occ
 
       OCC_SHIFT_CAPTURE: begin
         state_next = OCC_SETTLE;
-        count_next = cfg.settle - 1'b1;
+        count_next = cfg.settle;
       end
 
       OCC_SETTLE: begin
-        if (count == '0) begin
+        if (count == SETTLE_WIDTH'(1)) begin
           state_next = OCC_LAUNCH;
           pulse_next = 1'b1;
         end else begin

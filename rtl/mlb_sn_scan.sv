@@ -33,6 +33,14 @@ module mlb_sn_scan
   localparam int unsigned EXPECT_BASE = NUM_CHANNELS;
   localparam int unsigned CARE_BASE = 2 * NUM_CHANNELS;
 
+  function automatic logic [BUS_WIDTH-1:0] reverse(input logic [BUS_WIDTH-1:0] value);
+    logic [BUS_WIDTH-1:0] result;
+    for (int unsigned b = 0; b < BUS_WIDTH; b++) begin
+      result[b] = value[BUS_WIDTH-1-b];
+    end
+    return result;
+  endfunction
+
   // logarithmic rotation toward bit 0, one mux stage per amount bit
   function automatic logic [BUS_WIDTH-1:0] rotate_down(input logic [BUS_WIDTH-1:0] value,
                                                        input logic [WORD_BIT_WIDTH-1:0] amount);
@@ -50,8 +58,9 @@ module mlb_sn_scan
   logic [       POSITION_WIDTH-1:0] word_offset;
   logic [            BUS_WIDTH-1:0] wrap;
 
-  logic [       POSITION_WIDTH-1:0] position;
   logic [          SLICE_WORDS-1:0] slice_word;
+  logic [          SLICE_WORDS-1:1] slice_later;
+  logic [          SLICE_WORDS-1:0] slice_take;
 
   logic                             active_seen;
   logic                             busy_seen;
@@ -74,7 +83,6 @@ module mlb_sn_scan
   logic                             failing;
 
   logic [            BUS_WIDTH-1:0] rotate_in;
-  logic [       WORD_BIT_WIDTH-1:0] rotate_amount;
   logic [            BUS_WIDTH-1:0] word_rotated;
   logic [         NUM_CHANNELS-1:0] scan_in_slice;
   logic [         NUM_CHANNELS-1:0] scan_in_next;
@@ -95,25 +103,41 @@ module mlb_sn_scan
   logic                             shift_clk;
   logic                             record_clk;
   logic                             record_load;
+  logic                             record_clear;
   logic [    SCAN_PACKET_WIDTH-1:0] packets;
   logic [SCAN_FAIL_COUNT_WIDTH-1:0] fail_count;
+  logic [    SCAN_PACKET_WIDTH-1:0] packets_carry;
+  logic [SCAN_FAIL_COUNT_WIDTH-1:0] fails_carry;
   logic [    SCAN_PACKET_WIDTH-1:0] first_fail;
   logic [         NUM_CHANNELS-1:0] fail_channels;
 
   // ==========================================================================
   // Slice position
   // ==========================================================================
-  assign bit_offset  = cfg.slice_offset[WORD_BIT_WIDTH-1:0];
-  assign word_offset = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
+  assign bit_offset                  = cfg.slice_offset[WORD_BIT_WIDTH-1:0];
+  assign word_offset                 = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
 
   // slice bit j of a word group comes from the next word where wrap[j] is set
-  assign wrap        = ~({BUS_WIDTH{1'b1}} >> bit_offset);
+  assign wrap                        = ~({BUS_WIDTH{1'b1}} >> bit_offset);
 
-  // word position of the link's word counted from the slice's first word
-  assign position    = POSITION_WIDTH'(link.word_index) - word_offset;
+  // The offset bits above the word offset are zero, because a slice outside
+  // the payload is refused. Later slice words follow the first through a
+  // shift register.
+  assign slice_word[0]               = (link.word_index == word_offset[PACKET_WORDS_WIDTH-1:0]);
+  assign slice_word[SLICE_WORDS-1:1] = slice_later;
 
-  for (genvar m = 0; m < SLICE_WORDS; m++) begin : g_slice_word
-    assign slice_word[m] = (position == POSITION_WIDTH'(m));
+  if (POSITION_WIDTH > PACKET_WORDS_WIDTH) begin : g_offset_high
+    logic unused_offset;
+
+    assign unused_offset = ^word_offset[POSITION_WIDTH-1:PACKET_WORDS_WIDTH];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.start) begin
+      slice_later <= '0;
+    end else if (link.word_valid) begin
+      slice_later <= slice_word[SLICE_WORDS-2:0];
+    end
   end
 
   // ==========================================================================
@@ -168,6 +192,8 @@ module mlb_sn_scan
   // ==========================================================================
   // An expected bit is folded with its tail on arrival and the care bit
   // masks the result, so a COMPARE slice needs two channel-wide registers.
+  assign slice_take  = {SLICE_WORDS{word_take}} & slice_word;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     localparam int unsigned SCAN_IN_BIT = c;
     localparam int unsigned EXPECT_BIT = EXPECT_BASE + c;
@@ -177,12 +203,12 @@ module mlb_sn_scan
     logic expect_hit;
     logic care_hit;
 
-    assign scan_in_hit = word_take && (wrap[SCAN_IN_BIT%BUS_WIDTH] ?
-        slice_word[SCAN_IN_BIT/BUS_WIDTH+1] : slice_word[SCAN_IN_BIT/BUS_WIDTH]);
-    assign expect_hit = word_take && (wrap[EXPECT_BIT%BUS_WIDTH] ?
-        slice_word[EXPECT_BIT/BUS_WIDTH+1] : slice_word[EXPECT_BIT/BUS_WIDTH]);
-    assign care_hit = word_take && (wrap[CARE_BIT%BUS_WIDTH] ?
-        slice_word[CARE_BIT/BUS_WIDTH+1] : slice_word[CARE_BIT/BUS_WIDTH]);
+    assign scan_in_hit = wrap[SCAN_IN_BIT%BUS_WIDTH] ?
+        slice_take[SCAN_IN_BIT/BUS_WIDTH+1] : slice_take[SCAN_IN_BIT/BUS_WIDTH];
+    assign expect_hit = wrap[EXPECT_BIT%BUS_WIDTH] ?
+        slice_take[EXPECT_BIT/BUS_WIDTH+1] : slice_take[EXPECT_BIT/BUS_WIDTH];
+    assign care_hit = wrap[CARE_BIT%BUS_WIDTH] ?
+        slice_take[CARE_BIT/BUS_WIDTH+1] : slice_take[CARE_BIT/BUS_WIDTH];
 
     assign scan_in_next[c] = scan_in_hit ? word_rotated[SCAN_IN_BIT%BUS_WIDTH] : scan_in_slice[c];
     assign expect_next[c] = expect_hit ?
@@ -219,12 +245,12 @@ module mlb_sn_scan
     // The loading tails pass through the slice rotator, which is idle in a
     // load cycle. UNLOAD holds them at their payload bit positions, which
     // are the unload bits of every slice word, and COMPARE in channel order.
+    // The tails are reversed on the way in and out, which turns the rotation
+    // toward bit 0 into one toward the top, so the amount never changes.
     logic                 held_clk;
     logic [BUS_WIDTH-1:0] held;
 
-    assign rotate_in = tails_load ? BUS_WIDTH'(core_scan_out) : link.word;
-    assign rotate_amount = !tails_load ? bit_offset
-        : (cfg.mode == MODE_UNLOAD) ? '0 - bit_offset : '0;
+    assign rotate_in = tails_load ? reverse(BUS_WIDTH'(core_scan_out)) : link.word;
 
     mlb_clock_gate u_tails_gate (
       .clk_i   (clk),
@@ -233,7 +259,7 @@ module mlb_sn_scan
     );
 
     always_ff @(posedge held_clk) begin
-      held <= word_rotated;
+      held <= (cfg.mode == MODE_UNLOAD) ? reverse(word_rotated) : BUS_WIDTH'(core_scan_out);
     end
 
     assign tails       = held[NUM_CHANNELS-1:0];
@@ -250,9 +276,8 @@ module mlb_sn_scan
     logic [        BUS_WIDTH-1:0] tails_joined;
     logic [        BUS_WIDTH-1:0] bits_next;
 
-    assign rotate_in     = link.word;
-    assign rotate_amount = bit_offset;
-    assign tails_slots   = TAIL_SLOT_BITS'(tails_held);
+    assign rotate_in   = link.word;
+    assign tails_slots = TAIL_SLOT_BITS'(tails_held);
 
     // chunk of the next payload word
     always_comb begin
@@ -260,7 +285,7 @@ module mlb_sn_scan
       if (link.start) begin
         chunk_current = CHUNK_INDEX_WIDTH'('0 - word_offset);
       end else if (link.word_valid) begin
-        chunk_current = position[CHUNK_INDEX_WIDTH-1:0] + 1'b1;
+        chunk_current = chunk + 1'b1;
       end
     end
 
@@ -294,7 +319,7 @@ module mlb_sn_scan
     assign tails = tails_held;
   end
 
-  assign word_rotated = rotate_down(rotate_in, rotate_amount);
+  assign word_rotated = rotate_down(rotate_in, bit_offset);
 
   // mask of the word at the link input
   assign slice_end = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(END_BIT);
@@ -329,25 +354,46 @@ module mlb_sn_scan
     end
   end
 
+  // saturating ripple counters, the count enters as the carry
+  always_comb begin
+    logic carry;
+    carry = counted && !(&packets);
+    for (int unsigned i = 0; i < SCAN_PACKET_WIDTH; i++) begin
+      packets_carry[i] = carry;
+      carry            = carry && packets[i];
+    end
+  end
+
+  always_comb begin
+    logic carry;
+    carry = counted && failing && !(&fail_count);
+    for (int unsigned i = 0; i < SCAN_FAIL_COUNT_WIDTH; i++) begin
+      fails_carry[i] = carry;
+      carry          = carry && fail_count[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      packets      <= '0;
-      fail_count   <= '0;
-      overrun_seen <= 1'b0;
-    end else if (cfg.clear) begin
+    if (!rst_n || cfg.clear) begin
       packets      <= '0;
       fail_count   <= '0;
       overrun_seen <= 1'b0;
     end else begin
-      if (counted && packets != '1) begin
-        packets <= packets + 1'b1;
-      end
-      if (counted && failing && fail_count != '1) begin
-        fail_count <= fail_count + 1'b1;
-      end
+      packets    <= packets ^ packets_carry;
+      fail_count <= fail_count ^ fails_carry;
       if (overrun_flagged) begin
         overrun_seen <= 1'b1;
       end
+    end
+  end
+
+  // The record clears one edge after the counters, when SCAN_PACKETS is
+  // zero and no slice is counted. No READ samples it earlier.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_clear <= 1'b1;
+    end else begin
+      record_clear <= cfg.clear;
     end
   end
 
@@ -355,13 +401,13 @@ module mlb_sn_scan
 
   mlb_clock_gate u_record_gate (
     .clk_i   (clk),
-    .enable_i(!rst_n || cfg.clear || record_load),
+    .enable_i(record_clear || record_load),
     .clk_o   (record_clk)
   );
 
   always_ff @(posedge record_clk) begin
-    first_fail    <= {SCAN_PACKET_WIDTH{rst_n && !cfg.clear}} & packets;
-    fail_channels <= {NUM_CHANNELS{rst_n && !cfg.clear}} & fail_slice;
+    first_fail    <= packets;
+    fail_channels <= {NUM_CHANNELS{counted}} & fail_slice;
   end
 
   assign cfg.fail_event    = (counted && failing) || overrun_flagged;

@@ -12,11 +12,12 @@ module mlb_sn_scan_chk
   input logic rst_n,
 
   // register file
-  input logic                    scan_enabled,
-  input logic                    scan_active,
-  input logic                    clear,
-  input logic                    mode,
-  input logic [SETTLE_WIDTH-1:0] settle,
+  input logic                          scan_enabled,
+  input logic                          scan_active,
+  input logic                          clear,
+  input logic                          mode,
+  input logic [      SETTLE_WIDTH-1:0] settle,
+  input logic [SLICE_OFFSET_WIDTH-1:0] slice_offset,
 
   // link
   input logic                          start,
@@ -214,8 +215,16 @@ module mlb_sn_scan_chk
 
   clear_empties :
   assert property (@(posedge clk) disable iff (!checking)
-    clear |=> packets == '0 && fail_count == '0 && first_fail == '0 && fail_channels == '0
-      && !overrun_seen);
+    clear |=> packets == '0 && fail_count == '0 && !overrun_seen);
+
+  // the first-fail record clears one edge later, before any READ samples it
+  clear_empties_record :
+  assert property (@(posedge clk) disable iff (!checking)
+    clear ##1 1 |=> first_fail == '0 && fail_channels == '0);
+
+  offset_in_payload :
+  assert property (@(posedge clk) disable iff (!checking)
+    scan_enabled |-> 32'(slice_offset) < 32'(BUS_WIDTH) << PACKET_WORDS_WIDTH);
 
   fails_within_packets :
   assert property (@(posedge clk) disable iff (!checking) 32'(fail_count) <= 32'(packets));
@@ -248,6 +257,7 @@ bind mlb_sn_scan mlb_sn_scan_chk #(
   .clear        (cfg.clear),
   .mode         (cfg.mode),
   .settle       (cfg.settle),
+  .slice_offset (cfg.slice_offset),
   .start        (link.start),
   .word_valid   (link.word_valid),
   .last         (link.last),
