@@ -260,17 +260,20 @@ module mlb_mbist_bira
   // Record decode
   // ==========================================================================
   // A tree over the failing bits gives the lowest and the highest failing
-  // bit. Two bits fail when they differ, and three or more when a bit is left
-  // after both are cleared.
+  // bit, and whether two or more than two bits fail.
   for (genvar level = 0; level <= INDEX_WIDTH; level++) begin : g_level
     localparam int unsigned NODES = TREE_LEAVES >> level;
 
     logic [      NODES-1:0] any;
-    logic [INDEX_WIDTH-1:0] low [NODES];
-    logic [INDEX_WIDTH-1:0] high[NODES];
+    logic [      NODES-1:0] two;
+    logic [      NODES-1:0] many;
+    logic [INDEX_WIDTH-1:0] low  [NODES];
+    logic [INDEX_WIDTH-1:0] high [NODES];
 
     if (level == 0) begin : g_leaves
-      assign any = NODES'(ra.fail_bits);
+      assign any  = NODES'(ra.fail_bits);
+      assign two  = '0;
+      assign many = '0;
       for (genvar node = 0; node < NODES; node++) begin : g_node
         assign low[node]  = '0;
         assign high[node] = '0;
@@ -281,10 +284,17 @@ module mlb_mbist_bira
       for (genvar node = 0; node < NODES; node++) begin : g_node
         logic left_any;
         logic right_any;
+        logic left_two;
+        logic right_two;
 
         assign left_any = g_level[level-1].any[2*node];
         assign right_any = g_level[level-1].any[2*node+1];
+        assign left_two = g_level[level-1].two[2*node];
+        assign right_two = g_level[level-1].two[2*node+1];
         assign any[node] = left_any || right_any;
+        assign two[node] = left_two || right_two || (left_any && right_any);
+        assign many[node] = g_level[level-1].many[2*node] || g_level[level-1].many[2*node+1]
+                            || (left_two && right_any) || (left_any && right_two);
         assign low[node]  = left_any ? g_level[level-1].low[2*node]
                                      : (g_level[level-1].low[2*node+1] | HALF);
         assign high[node] = right_any ? (g_level[level-1].high[2*node+1] | HALF)
@@ -294,17 +304,10 @@ module mlb_mbist_bira
   end
 
   assign bits_any  = g_level[INDEX_WIDTH].any[0];
+  assign bits_two  = g_level[INDEX_WIDTH].two[0];
+  assign bits_many = g_level[INDEX_WIDTH].many[0];
   assign bits_low  = g_level[INDEX_WIDTH].low[0];
   assign bits_high = g_level[INDEX_WIDTH].high[0];
-  assign bits_two  = bits_any && (bits_low != bits_high);
-
-  always_comb begin
-    logic [TREE_LEAVES-1:0] rest;
-    rest            = TREE_LEAVES'(ra.fail_bits);
-    rest[bits_low]  = 1'b0;
-    rest[bits_high] = 1'b0;
-    bits_many       = |rest;
-  end
 
   // more failing bits than spare columns
   if (SPARE_COLS == 0) begin : g_over_any
@@ -400,9 +403,22 @@ module mlb_mbist_bira
   // run out is skipped without moving on. entry == LIST_SLOTS closes a
   // covering order.
   assign entry_end = (entry == ENTRY_WIDTH'(LIST_SLOTS));
-  assign entry_valid = list_valid[entry[ENTRY_INDEX_WIDTH-1:0]];
-  assign entry_addr = list_addr[entry[ENTRY_INDEX_WIDTH-1:0]];
-  assign entry_col = list_col[entry[ENTRY_INDEX_WIDTH-1:0]];
+
+  // The entry is read as an AND-OR over the decoded index, which maps to
+  // fewer cells than an indexed multiplexer in this flow.
+  always_comb begin
+    entry_valid = 1'b0;
+    entry_addr  = '0;
+    entry_col   = '0;
+    for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
+      if (entry[ENTRY_INDEX_WIDTH-1:0] == ENTRY_INDEX_WIDTH'(slot)) begin
+        entry_valid |= list_valid[slot];
+        entry_addr |= list_addr[slot];
+        entry_col |= list_col[slot];
+      end
+    end
+  end
+
   assign need_spare = !entry_end && entry_valid && !row_covered && !low_covered;
   assign order_fail = need_spare && (step == STEP_WIDTH'(STEPS));
   assign order_pass = entry_end;

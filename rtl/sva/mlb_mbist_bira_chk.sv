@@ -67,9 +67,12 @@ module mlb_mbist_bira_chk #(
 
   assign checking = rst_n && armed;
 
-  // pass_end to done: one drain cycle, then each order takes a cycle per
-  // list entry, one per skipped step and one to close
-  localparam int unsigned DONE_LIMIT = 2 + ORDERS * (LIST_SLOTS + STEPS + 1);
+  // pass_end to done: one drain cycle, then one walk of the list per order.
+  // A passing order takes a cycle per entry, at most STEPS - 1 skipped steps
+  // and one to close. A failing one stops at an entry with every step used.
+  // done is sampled one edge after it rises.
+  localparam int unsigned ORDER_LIMIT = LIST_SLOTS + ((STEPS > 0) ? STEPS : 1);
+  localparam int unsigned DONE_LIMIT = 2 + ORDERS * ORDER_LIMIT;
 
   localparam logic [ROW_SLOTS-1:0] ROW_PRESENT = ROW_SLOTS'((1 << SPARE_ROWS) - 1);
   localparam logic [COL_SLOTS-1:0] COL_PRESENT = COL_SLOTS'((1 << SPARE_COLS) - 1);
