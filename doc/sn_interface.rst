@@ -479,6 +479,9 @@ W1C write and the event that sets the bit      the bit is set
 READ sample and a counter or status update     the READ returns the value before
                                                the update
 repair register write and repair_shift high    the write is refused
+repair register write during APPLY             the write is taken, and one that
+                                               commits at the copy's edge or
+                                               later is not copied
 repair register write and repair_update        the copy takes the stage as it
                                                was before the write
 repair_shift and repair_update                 the copy takes the stage as it
@@ -774,7 +777,16 @@ test and those after it read NOT_RUN.
 Reads issued before the engine stops are still compared, and their failing
 reads count in the fail count and the first-fail record, also for a memory
 that reads NOT_RUN. An ABORT in the cycle in which a memory's last pass is
-decided leaves that memory's code standing. An ABORT in the cycle in which
+decided leaves that memory's code standing. A pass is decided after its
+last read has been compared and, for a test pass, after the analysis has
+ended. The analysis runs after every test pass, also with REPAIR_EN clear,
+and ends at most 1 + C(SR + SC, SR) x (2 x SR x SC + SR + SC) cycles after
+the pass's last fail record reaches it, which is 73 cycles with two spare
+rows and two spare columns and 3 cycles when either count is zero. At the
+ports this gives two firm limits. An ABORT that commits at or before the
+edge of a pass's last memory request stops the run before that pass is
+decided, and an ABORT that commits at or after the edge at which
+core_reset_req rises for the exit leaves every code standing. An ABORT in the cycle in which
 a repair is found starts no verify pass and loads no repair, so that memory
 reads NOT_RUN and, with REPAIR_EN, its active stage is restored from its
 staging stage (section 10.1).
@@ -886,10 +898,11 @@ Latency and rate
 ----------------
 
 A word that is sampled into an empty FIFO reaches the link after the third
-clk edge that follows its sampling edge and leaves on ``sn_out`` one clk
-cycle later. The bridge passes one word per clk cycle while it holds words.
-A synchronizer that resolves late adds one cycle of its own clock to every
-figure in this section.
+clk edge that follows its sampling edge, or, for a word written before the
+reset handshake ends, after the third clk edge that follows the end of the
+handshake. It leaves on ``sn_out`` one clk cycle later. The bridge passes
+one word per clk cycle while it holds words. A synchronizer that resolves
+late adds one cycle of its own clock to every figure in this section.
 
 Consecutive valid words must be at least one clk period apart. A stream
 with ``sn_in_clk`` at or below the clk frequency always keeps this rule,
@@ -915,10 +928,12 @@ Resets
 
 A reset of either side empties both halves of the bridge. The side in
 reset asks the other through a handshake, and each pointer is cleared only
-while the other side is held, so that no synchronizer sees it jump. Packets
-in flight in the bridge are lost, and after the handshake the input takes
-words again from the next start of packet. The table gives the effect of
-each reset alone.
+while the other side is held, so that no synchronizer sees it jump. Every
+hold of the clk side carries a sequence bit, and the input side returns it
+with its acknowledge, so the clk side never takes the acknowledge of an
+earlier hold as the answer to a later one. Packets in flight in the bridge
+are lost, and after the handshake the input takes words again from the next
+start of packet. The table gives the effect of each reset alone.
 
 =====================  =====================================================
 Event                  Effect
@@ -951,17 +966,26 @@ at most one short packet per reset. A pending overflow marker, or a marked
 start of packet that the reset flushes from the FIFO, is lost, and that
 overflow is not reported.
 
+An input reset that takes effect while the handshake of a node reset is
+ending can make the input side answer the hold of that handshake after the
+clk side has dropped it. The input then takes words for a few cycles until
+the clk side holds it again, and a second handshake flushes those words.
+They belong to packets that start before the input takes words again,
+which are dropped whole or carried whole as stated above.
+
 Integration rule
 ----------------
 
-A reset of either side must not start while the handshake of an earlier
-reset is still running, unless the reset of the other side is still
-asserted. The handshake ends at most 8 ``sn_in_clk`` cycles plus 9 clk
-cycles after ``sn_in_rst_n`` rises, and at most 7 ``sn_in_clk`` cycles plus
-5 clk cycles after the node leaves reset. Overlapping resets, as at
-power-up, may be released in either order. A reset that breaks this rule
-can make the write side answer a hold that the clk side has already
-dropped, and a pointer can then clear while the other side reads it.
+``sn_in_rst_n`` may be asserted at any time. ``rst_n`` must not be
+asserted while the handshake of an earlier reset is still running, unless
+``sn_in_rst_n`` is asserted at the same time. The handshake ends at most 8
+``sn_in_clk`` cycles plus 9 clk cycles after ``sn_in_rst_n`` rises, and at
+most 7 ``sn_in_clk`` cycles plus 5 clk cycles after the node leaves reset.
+After resets that overlap, the second handshake of section 11.3 can
+follow, and rst_n must also wait for its end. Overlapping resets, as at
+power-up, may be released in either order. A node reset that breaks this
+rule can make the clk side clear its pointer on an acknowledge that the
+input side has already withdrawn, while the input side writes.
 
 Protocol model
 ==============
