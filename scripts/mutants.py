@@ -484,6 +484,48 @@ def git_lines(revision, path):
     return result.stdout.split("\n") if result.returncode == 0 else None
 
 
+def replace(args):
+    """Draws one new row for every row marked gone, in its unit and class."""
+    rows = read_table()
+    gone = [row for row in rows if row["state"].startswith("gone") and "replaced by row" not in row["state"]]
+    if not gone:
+        raise SystemExit("no row is marked gone without a replacement")
+    used = {(row["file"], normal(row["old"])) for row in rows}
+    next_id = max(int(row["id"]) for row in rows) + 1
+    new_rows = []
+    for old in gone:
+        pool = [(path, number, raw) for path in UNITS[old["unit"]]
+                for number, raw, line_class in logic_lines(path)
+                if line_class == old["class"] and mutations(raw) and (path, normal(raw)) not in used]
+        if not pool:
+            raise SystemExit(f"no {old['class']} line left in {old['unit']} to replace row {old['id']}")
+        path, number, raw = shuf(pool, 1)[0]
+        found = mutations(raw)
+        operator = shuf([name for name, _ in OPERATORS if name in found], 1)[0]
+        runner, build = DEFAULT_BENCH[old["unit"]]
+        new_rows.append({
+            "id": next_id, "unit": old["unit"], "file": path, "line": number, "class": old["class"],
+            "operator": operator, "old": raw.strip(), "new": shuf(found[operator], 1)[0].strip(),
+            "runner": runner, "build": build, "test": "-", "state": "active",
+        })
+        old["state"] += f", replaced by row {next_id}"
+        used.add((path, normal(raw)))
+        next_id += 1
+
+    # the gone rows keep their place and only gain the reference
+    states = {row["id"]: row["state"] for row in gone}
+    lines = []
+    for text in TABLE.read_text().splitlines():
+        fields = text.split("\t")
+        if len(fields) == len(COLUMNS) and fields[0] in states:
+            fields[-1] = states[fields[0]]
+        lines.append("\t".join(fields))
+    TABLE.write_text("\n".join(lines) + "\n")
+    append_rows(new_rows)
+    for row in new_rows:
+        print(f"row {row['id']}: {row['unit']} {row['class']} {row['file']}:{row['line']}")
+
+
 def drawn_revision(row):
     """First commit whose table holds the row, or None while it is uncommitted."""
     result = subprocess.run(["git", "log", "--reverse", "--format=%H", "--", str(TABLE.relative_to(ROOT))],
@@ -754,6 +796,8 @@ def main():
     draw_parser.add_argument("--units", nargs="+", required=True, help="units to draw from")
     draw_parser.add_argument("--add", action="store_true", help="add rows for units not yet in the table")
 
+    commands.add_parser("replace", help="draw one row for each row marked gone")
+
     run_parser = commands.add_parser("run", help="run every selected row against its test")
     run_parser.add_argument("--unit", help="only the rows of this unit")
     run_parser.add_argument("--id", type=int, help="only this row")
@@ -770,6 +814,9 @@ def main():
     select_block(args.block)
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "replace":
+        replace(args)
         return 0
     if args.command == "equiv":
         return equiv(args)
