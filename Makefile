@@ -93,8 +93,7 @@ synth:
 	bash scripts/synth.sh sn
 
 pnr: venv
-	bash scripts/pnr.sh
-	VENV=$(VENV) bash scripts/netlist_sim.sh
+	for block in $(BLOCKS); do bash scripts/pnr.sh $$block && VENV=$(VENV) bash scripts/netlist_sim.sh $$block || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Fault coverage and aliasing on the testbench core, outside CI

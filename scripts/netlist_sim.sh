@@ -8,16 +8,41 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
 venv=${VENV:-$root/build/venv}
-results=${PNR_RESULTS:-$root/build/pnr/results/asap7/mlb/default}
-netlist=$(realpath -m "${NETLIST:-$results/1_2_yosys.v}")
-work=$(realpath -m "${NETLIST_WORK:-$root/build/pnr/netlist_sim}")
+block=${1:-lbist}
 models=$flow_home/platforms/asap7/verilog/stdcell
-tests=(test_reset_from_x test_run_good)
 export TMPDIR=/tmp
 export PATH=$venv/bin:$PATH
 
+# per-block netlist, simulation top and tests
+case $block in
+  lbist)
+    pnr_work=build/pnr
+    nickname=mlb
+    top=mlb_tb_top
+    test_dir=dv/tests
+    module=test_netlist
+    tests=(test_reset_from_x test_run_good)
+    ;;
+  sn)
+    pnr_work=build/pnr_sn
+    nickname=mlb_sn
+    top=mlb_sn_top
+    test_dir=dv/sn/netlist
+    module=test_sn_netlist
+    tests=(test_reset_from_x test_packets_and_march)
+    ;;
+  *)
+    echo "usage: $0 [lbist|sn]" >&2
+    exit 2
+    ;;
+esac
+
+results=${PNR_RESULTS:-$root/$pnr_work/results/asap7/$nickname/default}
+netlist=$(realpath -m "${NETLIST:-$results/1_2_yosys.v}")
+work=$(realpath -m "${NETLIST_WORK:-$root/$pnr_work/netlist_sim}")
+
 if [[ ! -f $netlist ]]; then
-  echo "missing $netlist, run scripts/pnr.sh first" >&2
+  echo "missing $netlist, run scripts/pnr.sh $block first" >&2
   exit 1
 fi
 mkdir -p "$work"
@@ -25,10 +50,13 @@ mkdir -p "$work"
 # =============================================================================
 # Harness around the netlist
 # =============================================================================
-# The netlist has no parameters, so the overrides on u_dut are removed and
-# the harness keeps the default build.
-harness_src=$work/mlb_tb_top_netlist.sv
-python3 - "$root/dv/tb/mlb_tb_top.sv" "$harness_src" <<'EOF'
+# The node's netlist has flat ports and is the simulation top itself. The
+# LBIST's netlist has no parameters, so the overrides on u_dut are removed
+# and its harness keeps the default build.
+harness=
+if [[ $block == lbist ]]; then
+  harness_src=$work/mlb_tb_top_netlist.sv
+  python3 - "$root/dv/tb/mlb_tb_top.sv" "$harness_src" <<'EOF'
 import re
 import sys
 text = open(sys.argv[1]).read()
@@ -38,20 +66,21 @@ if count != 1:
 open(sys.argv[2], "w").write(text)
 EOF
 
-# Icarus takes no unpacked array parameters from mlb_pkg, so Yosys
-# elaborates the harness and keeps mlb_top as a black box from the netlist.
-harness=$work/mlb_tb_top_netlist.v
-yosys -q -l "$work/harness.log" -p "
-  read_verilog -lib $netlist
-  read_slang $root/rtl/mlb_pkg.sv $root/dv/tb/mlb_tb_core.sv $harness_src --top mlb_tb_top
-  proc
-  opt_clean
-  write_verilog -noattr $harness"
+  # Icarus takes no unpacked array parameters from mlb_pkg, so Yosys
+  # elaborates the harness and keeps mlb_top as a black box from the netlist.
+  harness=$work/mlb_tb_top_netlist.v
+  yosys -q -l "$work/harness.log" -p "
+    read_verilog -lib $netlist
+    read_slang $root/rtl/mlb_pkg.sv $root/dv/tb/mlb_tb_core.sv $harness_src --top mlb_tb_top
+    proc
+    opt_clean
+    write_verilog -noattr $harness"
+fi
 
 # =============================================================================
 # Build and run, one simulation per test
 # =============================================================================
-python3 - "$root" "$work" "$harness" "$netlist" "$models" "${tests[@]}" <<'EOF'
+python3 - "$root" "$work" "$netlist" "$models" "$top" "$test_dir" "$module" "$harness" "${tests[@]}" <<'EOF'
 import os
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -59,16 +88,17 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
-root, work, harness, netlist, models = (Path(p) for p in sys.argv[1:6])
-tests = sys.argv[6:]
-here = root / "dv" / "tests"
+root, work, netlist, models = (Path(p) for p in sys.argv[1:5])
+top, test_dir, module, harness = sys.argv[5:9]
+tests = sys.argv[9:]
+here = root / test_dir
 sys.path.insert(0, str(here))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(here), os.environ.get("PYTHONPATH", "")])
 
 runner = get_runner("icarus")
 runner.build(
-    sources=[harness, netlist, *sorted(models.glob("*RVT*.v")), models / "empty.v"],
-    hdl_toplevel="mlb_tb_top",
+    sources=[*([Path(harness)] if harness else []), netlist, *sorted(models.glob("*RVT*.v")), models / "empty.v"],
+    hdl_toplevel=top,
     build_dir=work,
     timescale=("1ns", "1ps"),
     always=True,
@@ -83,8 +113,8 @@ for test in tests:
         xml.unlink()
     try:
         runner.test(
-            test_module="test_netlist",
-            hdl_toplevel="mlb_tb_top",
+            test_module=module,
+            hdl_toplevel=top,
             hdl_toplevel_lang="verilog",
             testcase=test,
             seed=1,
@@ -109,9 +139,9 @@ for test in tests:
 
 print()
 print(f"Netlist  {netlist}")
-print(f"{'Test':20}  Result")
-print(f"{'-' * 20}  ------")
+print(f"{'Test':24}  Result")
+print(f"{'-' * 24}  ------")
 for test, verdict, message in rows:
-    print(f"{test:20}  {verdict}  {message[:200]}")
+    print(f"{test:24}  {verdict}  {message[:200]}")
 sys.exit(0 if all(v == "PASS" for _, v, _ in rows) else 1)
 EOF

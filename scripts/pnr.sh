@@ -7,29 +7,57 @@ cd "$(dirname "$0")/.."
 
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
-work=${PNR_WORK:-$root/build/pnr}
 variant=default
 cores=$(nproc)
 cores=$((cores > 4 ? 4 : cores))
 export TMPDIR=/tmp
 
+block=lbist
 run_flow=1
-if [[ ${1:-} == --check-only ]]; then
-  run_flow=0
-fi
+for arg in "$@"; do
+  case $arg in
+    lbist | sn) block=$arg ;;
+    --check-only) run_flow=0 ;;
+    *)
+      echo "usage: $0 [lbist|sn] [--check-only]" >&2
+      exit 2
+      ;;
+  esac
+done
 
-results=$work/results/asap7/mlb/$variant
-reports=$work/reports/asap7/mlb/$variant
-logs=$work/logs/asap7/mlb/$variant
+# per-block flow settings and clock periods (ps)
+case $block in
+  lbist)
+    config=syn/config.mk
+    file_list=rtl/mlb.f
+    params="EDT_EN 1"
+    nickname=mlb
+    work=${PNR_WORK:-$root/build/pnr}
+    clocks="clk:3125 WRCK:20000"
+    ;;
+  sn)
+    config=syn/sn_config.mk
+    file_list=rtl/mlb_sn.f
+    params=""
+    nickname=mlb_sn
+    work=${PNR_WORK:-$root/build/pnr_sn}
+    clocks="clk:3125 sn_in_clk:3125"
+    ;;
+esac
+work=$(realpath -m "$work")
+
+results=$work/results/asap7/$nickname/$variant
+reports=$work/reports/asap7/$nickname/$variant
+logs=$work/logs/asap7/$nickname/$variant
 mkdir -p "$work"
 
 flow() {
   make -f "$flow_home/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" \
+    DESIGN_CONFIG="$root/$config" \
     WORK_HOME="$work" \
     FLOW_VARIANT="$variant" \
-    MLB_FILE_LIST="$root/rtl/mlb.f" \
-    VERILOG_TOP_PARAMS="EDT_EN 1" \
+    MLB_FILE_LIST="$root/$file_list" \
+    VERILOG_TOP_PARAMS="$params" \
     NUM_CORES="$cores" \
     "$@"
 }
@@ -39,7 +67,7 @@ flow() {
 # =============================================================================
 if ((run_flow)); then
   started=$SECONDS
-  echo "pnr $variant (EDT_EN 1, $cores cores)"
+  echo "pnr $block $variant (${params:-defaults}, $cores cores)"
   flow clean_all >"$work/flow.log" 2>&1
   if ! flow finish >>"$work/flow.log" 2>&1; then
     echo "flow stopped, see $work/flow.log and $logs" >&2
@@ -140,7 +168,9 @@ foreach corner {WC BC} {
   }
   puts "### setup_flops_$corner [format %.1f $worst]"
   puts "### borrow_begin $corner"
-  report_checks -corner $corner -path_delay max -to $latch_ends -group_path_count 1 -digits 1
+  if { [llength $latch_ends] > 0 } {
+    report_checks -corner $corner -path_delay max -to $latch_ends -group_path_count 1 -digits 1
+  }
   puts "### borrow_end $corner"
 }
 puts "### unconstrained_begin"
@@ -176,12 +206,13 @@ stage_report final
 # =============================================================================
 # Checks and table
 # =============================================================================
-python3 - "$work" "$reports/5_route_drc.rpt" "$logs/5_2_route.log" <<'EOF'
+python3 - "$work" "$reports/5_route_drc.rpt" "$logs/5_2_route.log" $clocks <<'EOF'
 import re
 import sys
 from pathlib import Path
 
 work, drc_report, route_log = (Path(p) for p in sys.argv[1:4])
+periods = [(name, float(period)) for name, _, period in (c.partition(":") for c in sys.argv[4:])]
 
 
 def values(path):
@@ -282,7 +313,7 @@ for corner in ("WC", "BC"):
         slack = number(f"{kind}_{corner}")
         check(f"worst {label} slack {corner} (ps)", "-" if slack is None else f"{slack:.1f}", ">= 0",
               slack is not None and slack >= 0)
-for clock, period in (("clk", 3125.0), ("WRCK", 20000.0)):
+for clock, period in periods:
     value = number(f"period_{clock}")
     check(f"{clock} period (ps)", "-" if value is None else f"{value:.0f}", f"{period:.0f}", value == period)
 check("unconstrained endpoints", " ".join(unconstrained) or "none", "core_clk only", not unconstrained)
@@ -312,7 +343,8 @@ for corner in ("WC", "BC"):
     actual = re.search(r"actual time borrow\s+(-?[\d.]+)", borrow)
     most = re.search(r"max time borrow\s+(-?[\d.]+)", borrow)
     value = f"{actual.group(1)} of {most.group(1)}" if actual and most else "-"
-    info.append((f"latch time borrow {corner} (ps)", value))
+    if borrow.strip():
+        info.append((f"latch time borrow {corner} (ps)", value))
 units = {"slew": "ps", "capacitance": "fF", "fanout": "pins"}
 for corner, found in limits.items():
     for check_name, result in found.items():
