@@ -61,7 +61,9 @@ Ports
 =====
 
 The ports of ``mlb_sn_top`` are listed below. Directions are seen from the
-node, and M stands for NUM_MEMS (at least one for the widths).
+node, and M stands for NUM_MEMS (at least one for the widths). A repair port
+whose count SR or SC is zero keeps one spare's width per memory, and the
+node drives it zero.
 
 ===============  ===  ===========  ===================================================
 Port             Dir  Width        Function
@@ -966,12 +968,12 @@ at most one short packet per reset. A pending overflow marker, or a marked
 start of packet that the reset flushes from the FIFO, is lost, and that
 overflow is not reported.
 
-An input reset that takes effect while the handshake of a node reset is
+An input reset that takes effect while the handshake of an earlier reset is
 ending can make the input side answer the hold of that handshake after the
 clk side has dropped it. The input then takes words for a few cycles until
 the clk side holds it again, and a second handshake flushes those words.
-They belong to packets that start before the input takes words again,
-which are dropped whole or carried whole as stated above.
+They belong to packets that start before the input takes words again, which
+are dropped whole or carried whole as stated above.
 
 Integration rule
 ----------------

@@ -18,7 +18,7 @@ from test_sn_mbist import (R0, R1, W0, W1, check_release, describe, log_results,
 from test_sn_bridge import (FASTER_IN, HEAD, MARKER_REG, MIDDLE, TAIL, Packets, Plan, check_inputs, check_outputs,
                             check_write_commits, fresh_value, quiet_point, run_plan, tail_packets)
 from test_sn_bridge import setup as bridge_setup
-from test_sn_repair import copy_errors, drive_edges, fresh_stage, stray, take_update, write_staging
+from test_sn_repair import RepairChain, copy_errors, drive_edges, fresh_stage, stray, take_update, write_staging
 
 SN_CONFIGS = {
     "*": ["default"],
@@ -27,6 +27,7 @@ SN_CONFIGS = {
     "test_bridge_reset_under_bist": ["async"],
     "test_cut_by_overflow_every_word": ["async"],
     "test_bridge_reset_in_scan_stream": ["async"],
+    "test_absent_spare_ports_zero": ["r0c0", "r0c1", "r1c0", "r2c0"],
 }
 
 # acknowledge delays, in cycles, that leave room for a packet in every exit phase
@@ -836,4 +837,54 @@ async def test_bridge_reset_in_scan_stream(dut):
             assert status & sm.STATUS_SCAN_READY and not status & flags, f"{label}: node {node_id} STATUS 0x{status:x}"
     for node_id in NODE_IDS:
         await net.write_ok(node_id, sm.REG_SCAN_CTRL, 0)
+    net.check()
+
+
+# =============================================================================
+# Repair ports of an absent spare kind
+# =============================================================================
+
+def absent_port_values(bench, index):
+    """Values of the repair ports whose spare count is zero, by port name."""
+    dut = bench.net.dut
+    mems = max(bench.num_mems, 1)
+    values = {}
+    if bench.spare_rows == 0:
+        values["mem_row_en"] = field_of(dut.mem_row_en, index, mems)
+        values["mem_row_addr"] = field_of(dut.mem_row_addr, index, mems * bench.addr_width)
+    if bench.spare_cols == 0:
+        values["mem_col_en"] = field_of(dut.mem_col_en, index, mems)
+        values["mem_col_idx"] = field_of(dut.mem_col_idx, index, mems * 6)
+    return values
+
+
+def check_absent_ports(bench, what):
+    for index in range(len(NODE_IDS)):
+        for name, value in absent_port_values(bench, index).items():
+            assert value == 0, f"node {NODE_IDS[index]} {name} 0x{value:x} {what}, expected zero"
+
+
+@cocotb.test()
+async def test_absent_spare_ports_zero(dut):
+    """A repair port of a spare kind with a count of zero reads zero after
+    reset, after a run with REPAIR_EN and after chain shifts."""
+    net, bench = await setup(dut, seed=611)
+    rng = random.Random(611)
+    assert bench.spare_rows == 0 or bench.spare_cols == 0, "the configuration has both spare kinds"
+    check_absent_ports(bench, "after reset")
+
+    # repair runs on every node
+    for index in range(len(NODE_IDS)):
+        bench.set_faults(index, 0, [random_fault(rng, bench, mb.STUCK) for _ in range(2)])
+        await bench.configure(NODE_IDS[index], 1, mb.SOLID, True, mb.MARCH_C_MINUS)
+    results = await bench.run()
+    log_results(results)
+    check_absent_ports(bench, "after a run with REPAIR_EN")
+
+    # ones through the whole chain
+    for index in range(len(NODE_IDS)):
+        chain = RepairChain(bench, index)
+        if chain.length:
+            await chain.shift([1] * chain.length)
+        check_absent_ports(bench, "after shifting ones into the chain")
     net.check()
