@@ -40,6 +40,7 @@ module mlb_sn_bridge #(
   localparam int unsigned WRITE_REQUEST_BIT = 0;
   localparam int unsigned WRITE_ACK_BIT = 1;
   localparam int unsigned READ_HOLD_BIT = 0;
+  localparam int unsigned HANDSHAKE_WIDTH = 3;
 
   // ==========================================================================
   // Gray pointers
@@ -71,6 +72,8 @@ module mlb_sn_bridge #(
   write_state_e                   write_state;
   logic                           write_running;
   logic                           hold_seen;
+  logic                           sequence_seen;
+  logic                           ack_sequence;
   logic                           write_drop;
   logic                           write_mark;
   pointer_t                       write_pointer;
@@ -86,7 +89,10 @@ module mlb_sn_bridge #(
   read_state_e                    read_state;
   logic                           read_running;
   logic                           read_hold;
+  logic                           read_sequence;
   logic                           request_seen;
+  logic                           ack_level_seen;
+  logic                           ack_sequence_seen;
   logic                           ack_seen;
   pointer_t                       read_pointer;
   pointer_t                       write_pointer_seen;
@@ -114,11 +120,17 @@ module mlb_sn_bridge #(
     reset_sample <= sn_in_rst_n;
   end
 
-  mlb_sync u_hold_sync (
+  // Each new hold toggles its sequence bit, and the acknowledge returns the
+  // bit. After a reset of this side it can answer a hold that the read side
+  // is already dropping, and the read side must not take that acknowledge as
+  // the answer to its next hold.
+  mlb_sync #(
+    .WIDTH(2)
+  ) u_hold_sync (
     .clk    (sn_in_clk),
     .rst_n  (write_rst_n),
-    .async_i(read_hold),
-    .sync_o (hold_seen)
+    .async_i({read_sequence, read_hold}),
+    .sync_o ({sequence_seen, hold_seen})
   );
 
   // held at zero while this side is stopped, because the read pointer clears
@@ -145,10 +157,15 @@ module mlb_sn_bridge #(
 
   always_ff @(posedge sn_in_clk) begin
     if (!write_rst_n) begin
-      write_state <= WRITE_REQUEST;
-      write_drop  <= 1'b1;
-      write_mark  <= 1'b0;
+      write_state  <= WRITE_REQUEST;
+      write_drop   <= 1'b1;
+      write_mark   <= 1'b0;
+      ack_sequence <= 1'b0;
     end else begin
+      if (hold_seen) begin
+        ack_sequence <= sequence_seen;
+      end
+
       unique case (write_state)
         WRITE_RUN: begin
           if (hold_seen) begin
@@ -209,14 +226,14 @@ module mlb_sn_bridge #(
   // ==========================================================================
   // Read side
   // ==========================================================================
-  // two independent levels, each with its own pair of flops
+  // independent levels, each with its own pair of flops
   mlb_sync #(
-    .WIDTH(2)
+    .WIDTH(HANDSHAKE_WIDTH)
   ) u_handshake_sync (
     .clk    (clk),
     .rst_n  (rst_n),
-    .async_i({write_state[WRITE_ACK_BIT], write_state[WRITE_REQUEST_BIT]}),
-    .sync_o ({ack_seen, request_seen})
+    .async_i({ack_sequence, write_state[WRITE_ACK_BIT], write_state[WRITE_REQUEST_BIT]}),
+    .sync_o ({ack_sequence_seen, ack_level_seen, request_seen})
   );
 
   mlb_sync #(
@@ -232,17 +249,20 @@ module mlb_sn_bridge #(
   assign read_hold    = read_state[READ_HOLD_BIT];
   assign empty        = (read_pointer == write_pointer_seen);
   assign read_enable  = rst_n && read_running && !empty;
+  assign ack_seen     = ack_level_seen && (ack_sequence_seen == read_sequence);
 
   assign read_clear   = rst_n && (read_state == READ_HOLD) && ack_seen && !request_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_state <= READ_HOLD;
+      read_state    <= READ_HOLD;
+      read_sequence <= 1'b0;
     end else begin
       unique case (read_state)
         READ_RUN: begin
           if (request_seen) begin
-            read_state <= READ_HOLD;
+            read_state    <= READ_HOLD;
+            read_sequence <= !read_sequence;
           end
         end
 
@@ -253,8 +273,11 @@ module mlb_sn_bridge #(
         end
 
         READ_DRAIN: begin
-          if (!ack_seen) begin
-            read_state <= request_seen ? READ_HOLD : READ_RUN;
+          if (!ack_seen && request_seen) begin
+            read_state    <= READ_HOLD;
+            read_sequence <= !read_sequence;
+          end else if (!ack_seen) begin
+            read_state <= READ_RUN;
           end
         end
 

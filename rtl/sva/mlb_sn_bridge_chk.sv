@@ -3,17 +3,21 @@
 // ============================================================================
 
 module mlb_sn_bridge_chk #(
-  parameter int unsigned POINTER_WIDTH = 4
+  parameter int unsigned POINTER_WIDTH = 4,
+  parameter int unsigned BUS_WIDTH     = 16
 ) (
   // write side
   input logic                     sn_in_clk,
   input logic                     sn_in_rst_n,
+  input logic                     sn_in_valid,
+  input logic [    BUS_WIDTH-1:0] sn_in_data,
   input logic                     write_rst_n,
   input logic                     reset_sample,
   input logic [              1:0] write_state,
   input logic                     hold_seen,
   input logic                     write_drop,
   input logic                     write_mark,
+  input logic                     write_live,
   input logic                     write_enable,
   input logic                     sn_in_sop,
   input logic [POINTER_WIDTH-1:0] write_pointer,
@@ -26,11 +30,13 @@ module mlb_sn_bridge_chk #(
   input logic                     request_seen,
   input logic                     ack_seen,
   input logic                     read_enable,
+  input logic                     read_clear,
   input logic [POINTER_WIDTH-1:0] read_pointer,
   input logic [POINTER_WIDTH-1:0] write_pointer_seen,
   input logic                     bus_valid,
   input logic                     bus_sop,
-  input logic                     bus_mark
+  input logic                     bus_mark,
+  input logic [    BUS_WIDTH-1:0] bus_data
 );
 
   localparam logic [POINTER_WIDTH-1:0] DEPTH = POINTER_WIDTH'(2 ** (POINTER_WIDTH - 1));
@@ -160,6 +166,85 @@ module mlb_sn_bridge_chk #(
   assign write_view_step = words(write_pointer_seen, write_pointer_seen_last);
 
   // ==========================================================================
+  // Word model
+  // ==========================================================================
+  // Words are numbered as they are written and kept in a shadow copy. A hold
+  // seen by the write side, or its own reset, closes the open packet and
+  // discards a pending marker. A read pointer clear empties the model.
+  localparam int unsigned COUNT_WIDTH = POINTER_WIDTH + 1;
+  localparam int unsigned ENTRY_WIDTH = BUS_WIDTH + 2;
+  localparam int unsigned SHADOW_DEPTH = 2 ** COUNT_WIDTH;
+  localparam int unsigned RESET_COUNT_WIDTH = 2;
+
+  logic                         packet_open;
+  logic                         mark_due;
+  logic                         sn_in_rst_n_last;
+  logic                         flushed;
+  logic                         node_reset_pending;
+  logic                         restart_pending;
+  logic [RESET_COUNT_WIDTH-1:0] input_resets;
+  logic [RESET_COUNT_WIDTH-1:0] input_resets_flushed;
+  logic [      COUNT_WIDTH-1:0] written;
+  logic [      COUNT_WIDTH-1:0] taken;
+  logic [      COUNT_WIDTH-1:0] model_fill;
+  logic [      ENTRY_WIDTH-1:0] shadow               [SHADOW_DEPTH];
+  logic [      ENTRY_WIDTH-1:0] expected_entry;
+
+  assign model_fill = written - taken;
+
+  always_ff @(posedge sn_in_clk) begin
+    sn_in_rst_n_last <= sn_in_rst_n;
+    if (sn_in_rst_n_last && !sn_in_rst_n) begin
+      input_resets <= input_resets + 1'b1;
+    end
+
+    if (!sn_in_rst_n || hold_seen) begin
+      packet_open <= 1'b0;
+      mark_due    <= 1'b0;
+    end else begin
+      if (sn_in_valid) begin
+        packet_open <= write_enable && (sn_in_sop || packet_open);
+      end
+      if (sn_in_valid && write_live && !write_enable && (sn_in_sop || packet_open)) begin
+        mark_due <= 1'b1;
+      end else if (write_enable && sn_in_sop) begin
+        mark_due <= 1'b0;
+      end
+    end
+
+    if (write_enable) begin
+      shadow[written] <= {sn_in_sop, write_mark, sn_in_data};
+      written         <= written + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      node_reset_pending <= 1'b1;
+      restart_pending    <= 1'b0;
+      flushed            <= 1'b0;
+    end
+    // An input reset that meets the end of a handshake can show its request
+    // only after the flush, and the handshake then runs again. The write side
+    // may take words in between, which the second flush loses, so a flush of
+    // a hold raised for a request may lose words.
+    if (read_state != READ_HOLD && request_seen) begin
+      restart_pending <= 1'b1;
+    end
+
+    if (read_clear) begin
+      taken                <= written;
+      flushed              <= 1'b1;
+      node_reset_pending   <= 1'b0;
+      restart_pending      <= 1'b0;
+      input_resets_flushed <= input_resets;
+    end else if (read_enable) begin
+      expected_entry <= shadow[taken];
+      taken          <= taken + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Write side
   // ==========================================================================
   default clocking @(posedge sn_in_clk);
@@ -226,6 +311,13 @@ module mlb_sn_bridge_chk #(
   mlb_sn_bridge_write_state_legal :
   assert property (write_state inside {WRITE_RUN, WRITE_REQUEST, WRITE_ACK});
 
+  // packets are written whole or as a prefix, marked after an overflow
+  mlb_sn_bridge_whole_packet :
+  assert property (write_enable && !sn_in_sop |-> packet_open);
+
+  mlb_sn_bridge_mark_after_overflow :
+  assert property (write_enable |-> write_mark == (sn_in_sop && mark_due));
+
   // ==========================================================================
   // Read side
   // ==========================================================================
@@ -253,6 +345,29 @@ module mlb_sn_bridge_chk #(
 
   mlb_sn_bridge_read_view_lags :
   assert property (@(posedge clk) disable iff (!read_checking) both_running |-> read_fill_seen <= fill);
+
+  // words leave once and in order, and only a reset loses them
+  mlb_sn_bridge_in_order :
+  assert property (@(posedge clk) disable iff (!read_checking || !flushed)
+    bus_valid |-> {bus_sop, bus_mark, bus_data} == expected_entry);
+
+  mlb_sn_bridge_read_only_written :
+  assert property (@(posedge clk) disable iff (!read_checking || !flushed)
+    read_enable |-> taken != written);
+
+  mlb_sn_bridge_lost_only_in_reset :
+  assert property (@(posedge clk) disable iff (!read_checking || !flushed)
+    read_clear |-> taken == written || node_reset_pending || restart_pending
+                   || input_resets != input_resets_flushed);
+
+  mlb_sn_bridge_no_read_after_node_reset :
+  assert property (@(posedge clk) disable iff (!armed) read_enable |-> !node_reset_pending);
+
+  // a written word is read by the third clk edge while the read side runs
+  mlb_sn_bridge_read_within_three :
+  assert property (@(posedge clk) disable iff (!read_checking)
+    (read_running && model_fill != '0 && !read_enable) [* 2]
+    |=> !(read_running && model_fill != '0) || read_enable);
 
   mlb_sn_bridge_write_view_forward :
   assert property (@(posedge clk) disable iff (!read_checking)
@@ -286,16 +401,20 @@ module mlb_sn_bridge_chk #(
 endmodule
 
 bind mlb_sn_bridge mlb_sn_bridge_chk #(
-  .POINTER_WIDTH(POINTER_WIDTH)
+  .POINTER_WIDTH(POINTER_WIDTH),
+  .BUS_WIDTH    (BUS_WIDTH)
 ) u_mlb_sn_bridge_chk (
   .sn_in_clk         (sn_in_clk),
   .sn_in_rst_n       (sn_in_rst_n),
+  .sn_in_valid       (sn_in_valid),
+  .sn_in_data        (sn_in_data),
   .write_rst_n       (write_rst_n),
   .reset_sample      (reset_sample),
   .write_state       (write_state),
   .hold_seen         (hold_seen),
   .write_drop        (write_drop),
   .write_mark        (write_mark),
+  .write_live        (write_live),
   .write_enable      (write_enable),
   .sn_in_sop         (sn_in_sop),
   .write_pointer     (write_pointer),
@@ -306,9 +425,11 @@ bind mlb_sn_bridge mlb_sn_bridge_chk #(
   .request_seen      (request_seen),
   .ack_seen          (ack_seen),
   .read_enable       (read_enable),
+  .read_clear        (read_clear),
   .read_pointer      (read_pointer),
   .write_pointer_seen(write_pointer_seen),
   .bus_valid         (out_valid),
   .bus_sop           (bus.sop),
-  .bus_mark          (bus.mark)
+  .bus_mark          (bus.mark),
+  .bus_data          (bus.data)
 );

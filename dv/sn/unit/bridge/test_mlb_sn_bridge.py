@@ -691,3 +691,153 @@ async def test_random_resets(dut):
         errors += check_reset(sent, pairs, closed_from, closed_until, stop_after, reopen)
         begin = end
     report(errors, "random resets")
+
+
+# ============================================================================
+# Input reset inside the node's handshake
+# ============================================================================
+# Clock and reset levels of each step of a proof counterexample: sn_in_clk,
+# clk, sn_in_rst_n and rst_n. After power-up sn_in_rst_n is sampled low at one
+# edge while rst_n is still low, and rst_n rises before that sample has passed
+# the input side's reset synchronizer. A clock edge samples the inputs of the
+# step before it.
+STALE_HOLD_STEPS = [
+    (1, 0, 0, 0),
+    (0, 1, 0, 0),
+    (1, 0, 0, 0),
+    (0, 1, 0, 0),
+    (1, 1, 0, 0),
+    (0, 0, 0, 0),
+    (1, 1, 1, 0),
+    (0, 0, 1, 0),
+    (1, 1, 1, 0),
+    (0, 0, 1, 0),
+    (1, 1, 1, 0),
+    (0, 1, 1, 0),
+    (1, 1, 0, 0),
+    (0, 0, 0, 0),
+    (1, 0, 1, 0),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 0, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 0, 1, 1),
+    (0, 1, 1, 1),
+]
+# the sn_in_clk edge that wrote the start of packet the read side then lost
+STALE_HOLD_FIRST_WRITE = 28
+STEP_PS = 500
+
+
+@cocotb.test()
+async def test_write_reset_inside_node_handshake(dut):
+    """Packets after an input reset that ends inside the handshake of rst_n.
+
+    Both clocks are stepped by hand, first with the counterexample's timing
+    and then at one rate. The input sends a packet from the edge at which the
+    counterexample wrote one, then one-word packets in every cycle and two
+    more packets. Every packet must arrive whole or not at all, and every
+    packet that starts after the datasheet's bounds for both resets must
+    arrive.
+    """
+    mask = (1 << BUS_WIDTH) - 1
+    steps = list(STALE_HOLD_STEPS)
+    # one rate after the trace, a clk edge between two sn_in_clk edges
+    for index in range(400):
+        steps.append((int(index % 4 >= 2), int(index % 4 < 2), 1, 1))
+
+    # input words by the sn_in_clk edge that samples them, counted from the
+    # first write of the counterexample
+    starts = [(0, 6)] + [(edge, 1) for edge in range(6, 30)] + [(30, 6), (50, 6)]
+    packets = {}
+    schedule = {}
+    for packet, (start, length) in enumerate(starts):
+        words = [(packet << 4 | position) & mask for position in range(length)]
+        packets[packet] = words
+        for position, data in enumerate(words):
+            schedule[start + position] = (int(position == 0), data, packet)
+    first_edge = STALE_HOLD_FIRST_WRITE
+    previous_edge = max(
+        index
+        for index in range(1, first_edge)
+        if steps[index][0] and not steps[index - 1][0]
+    )
+
+    received = []
+    in_edges = []
+    clk_edges = []
+    packet_edges = {}
+    last = (0, 0, 0, 0)
+    edges = 0
+    for index, (in_clock, clock, in_reset, reset) in enumerate(steps):
+        dut.sn_in_clk.value = in_clock
+        dut.clk.value = clock
+        time = index * STEP_PS
+        await Timer(STEP_PS // 4, unit="ps")
+        if in_clock and not last[0]:
+            in_edges.append((time, last[2]))
+        if clock and not last[1]:
+            clk_edges.append((time, last[3]))
+            if int(dut.bus_valid.value):
+                received.append((int(dut.bus_sop.value), int(dut.bus_data.value)))
+        # inputs change after an sn_in_clk edge, for the next one to sample
+        if in_clock and not last[0] and index >= previous_edge:
+            edges += index >= first_edge
+            sop, data, packet = schedule.get(edges, (0, 0, None))
+            if sop:
+                packet_edges[packet] = edges
+            dut.sn_in_valid.value = int(edges in schedule)
+            dut.sn_in_sop.value = sop
+            dut.sn_in_data.value = data
+        elif index == 0:
+            dut.sn_in_valid.value = 0
+            dut.sn_in_sop.value = 0
+            dut.sn_in_data.value = 0
+        dut.sn_in_rst_n.value = in_reset
+        dut.rst_n.value = reset
+        last = (in_clock, clock, in_reset, reset)
+        await Timer(STEP_PS - STEP_PS // 4, unit="ps")
+
+    # sn_in_rst_n bound: 8 sn_in_clk and 6 clk cycles after the first sn_in_clk
+    # edge that samples it high; rst_n bound: 7 sn_in_clk and 2 clk cycles
+    # after the first clk edge that samples it high
+    def after(edge_list, start, count):
+        return [time for time, _ in edge_list if time > start][count - 1]
+
+    in_release = next(
+        time for index, (time, _) in enumerate(in_edges) if all(high for _, high in in_edges[index:])
+    )
+    node_release = next(time for time, level in clk_edges if level)
+    bound = max(
+        after(clk_edges, after(in_edges, in_release, WRITE_REOPEN_IN_CYCLES),
+              WRITE_REOPEN_CLK_CYCLES),
+        after(clk_edges, after(in_edges, node_release, READ_REOPEN_IN_CYCLES),
+              READ_REOPEN_CLK_CYCLES),
+    )
+    first_sampled = [time for time, _ in in_edges if time >= first_edge * STEP_PS]
+
+    errors = []
+    owner = {data: packet for packet, words in packets.items() for data in words}
+    for packet, words in packets.items():
+        got = [data for _, data in received if owner.get(data) == packet]
+        if got not in ([], words):
+            errors.append(f"packet {packet}: expected {words} or nothing, got {got}")
+        start_time = first_sampled[packet_edges[packet]]
+        if start_time > bound and not got:
+            errors.append(f"packet {packet} sampled at {start_time} ps, after the bound, lost")
+    errors += [f"word 0x{data:x} sent by no packet" for _, data in received if data not in owner]
+    heads = [data for sop, data in received if sop]
+    if heads != sorted(heads):
+        errors.append(f"start of packet words out of order: {heads}")
+    lost = [packet for packet in packets if packets[packet][0] not in heads]
+    dut._log.info(f"bound at {bound} ps, packets lost {lost}")
+    report(errors, "input reset inside the node's handshake")
