@@ -91,7 +91,9 @@ dv/sn/unit/bira         the analysis against an exhaustive search for all
                         repair registers' stages, chain order and access
 dv/sn/unit/bridge       random traffic with the input clock slower and
                         faster than clk, overflow at every word position,
-                        each reset alone in mid-packet and idle
+                        each reset alone in mid-packet and idle, and an
+                        input reset that ends inside the handshake of a
+                        node reset, replayed from a proof counterexample
 ======================  ==================================================
 
 Test plan
@@ -138,9 +140,12 @@ test_sn_bridge         latency, pacing at and past the rule, overflow and its  N
 Formal proofs
 =============
 
-SymbiYosys proves two properties at small sizes, run by ``make formal``.
-Each proved property is also written as a concurrent assertion in the
-unit's bound checker and runs in every simulation.
+SymbiYosys proves the properties below at small sizes, run by
+``make formal``. Each proved property of the link and the clock control is
+also written as a concurrent assertion in the unit's bound checker and runs
+in every simulation. The bridge checker holds the pointer, fill and
+handshake assertions, and restates the bridge proof's ordering, packet,
+marker, flush and latency properties over a word model of its own.
 
 ===================  ==============================  ==========================================
 Job                  Engine and depth                Property
@@ -157,10 +162,58 @@ sn_occ_prove         abc pdr, unbounded              on the scan host with the c
                                                      launch, no other pulse while the core is
                                                      held, and shift pulses at least four edges
                                                      apart
+sn_bridge_prove      smtbmc yices, k-induction       on the input bridge at BUS_WIDTH = 8 with
+                     of depth 4, unbounded           two free clocks and resets of one side at a
+                                                     time (both low together at power-up): a
+                                                     tracked word leaves once, in order, with
+                                                     its sop and marker bits, by the third clk
+                                                     edge after its write or after the read side
+                                                     runs again, unless a reset is pending; no
+                                                     read of an empty FIFO and never more than
+                                                     eight words in it; a packet is written
+                                                     whole or as a prefix, and the
+                                                     first start of packet written after an
+                                                     overflow carries the marker; words are lost
+                                                     only by a flush with a reset pending, and
+                                                     nothing is read between a node reset and
+                                                     its flush; a Gray pointer changes more than
+                                                     one bit only while the synchronizer that
+                                                     samples it is held
+sn_bridge_overlap    smtbmc yices, bounded,          the same properties with overlapping resets
+                     34 steps                        read at the ports: an input reset at any
+                                                     time after power-up, and a node reset
+                                                     under the datasheet's integration rule
 ===================  ==============================  ==========================================
 
+The bridge harness models each synchronizer as ideal flops on a free clock,
+so a value that changes at a sampling edge is read either old or new. The
+skew between bits that change together is therefore not modelled, such as
+request and acknowledge, or a hold and its sequence bit. The unbounded proof
+covers resets of one side at a time only, because its induction lemmas
+describe the handshake of one reset. A step of the bounded job is one
+change of at least one clock. The cover tasks reach the handshake of a
+second reset at step 37 and a full FIFO at step 42, so with overlapping
+resets a fault that needs a full FIFO or words read before a second reset
+lies beyond the bounded job.
+
+The harness counts a handshake as running from the first edge that samples
+a reset low. An input reset that meets the end of a handshake can reach
+the read side only after its flush, and the read side then runs the
+handshake again. The words written in between are lost, as the datasheet
+allows, so the model lets every flush of a hold raised for an input
+request lose words. Without the sequence bit on the hold, the bounded job
+fails at step 29. There ``sn_in_rst_n`` pulses low for one sample while
+``rst_n`` is low, and ``rst_n`` is released before the pulse reaches the
+input side. The input side then answers the stale hold of the first
+handshake, and the read pointer is cleared a second time while words are
+written. The unit bench replays this trace.
+
 Each job has a cover task that reaches its cover points, so that the proofs
-are not vacuous.
+are not vacuous. The bridge has two. sn_bridge_cover reaches a word out of
+the bridge, a word lost in a flush, a word read after an input reset and
+the handshakes of a later reset of either side, and sn_bridge_full reaches
+a full FIFO and an overflow, with resets at power-up only and every word a
+start of packet.
 
 Protocol model
 ==============
