@@ -35,8 +35,8 @@ benches, the network configurations mem1k and rRcC, and the w8 and w32
 runs of the handshake, BIST, repair and reset tests. The bus width changes
 only the link's framing and the scan host's slice placement, so w8 and w32
 add nothing outside those two modules. ``scripts/code_coverage.py sn --all``
-measures every build, configuration and test, and the runs left out add no
-line, branch or cover point to the listed ones. The saturate build is kept
+measures every build, configuration and test. On the first implementation
+the runs left out added no line, branch or cover point to the listed ones. The saturate build is kept
 because only its 2,048-word memory reaches the saturation of a memory's
 fail count.
 
@@ -79,18 +79,18 @@ passed, and none is listed as a known failure.
 File                  Lines           Line     Branches        Branch
 ====================  ==============  =======  ==============  ========
 mlb_clock_gate.sv       3 / 3         100 %      2 / 2         100 %
-mlb_mbist_bira.sv     201 / 201       100 %     54 / 54        100 %
-mlb_mbist_collar.sv    13 / 13        100 %      8 / 8         100 %
-mlb_mbist_repair.sv    38 / 38        100 %      6 / 6         100 %
-mlb_mbist_seq.sv      152 / 152       100 %     64 / 64        100 %
+mlb_mbist_bira.sv     204 / 204       100 %     56 / 56        100 %
+mlb_mbist_collar.sv     6 / 6         100 %      8 / 8         100 %
+mlb_mbist_repair.sv    16 / 16        100 %      0 / 0         n/a
+mlb_mbist_seq.sv      153 / 153       100 %     62 / 62        100 %
 mlb_reset_sync.sv       3 / 3         100 %      0 / 0         n/a
-mlb_sn_bridge.sv       79 / 79        100 %     36 / 36        100 %
-mlb_sn_link.sv         64 / 64        100 %     38 / 38        100 %
+mlb_sn_bridge.sv       87 / 87        100 %     36 / 36        100 %
+mlb_sn_link.sv         70 / 70        100 %     38 / 38        100 %
 mlb_sn_occ.sv          40 / 40        100 %     16 / 16        100 %
 mlb_sn_regs.sv        211 / 211       100 %     73 / 73        100 %
-mlb_sn_scan.sv         86 / 86        100 %     36 / 36        100 %
+mlb_sn_scan.sv        111 / 111       100 %     42 / 42        100 %
 mlb_sync.sv             7 / 7         100 %      2 / 2         100 %
-Total                 897 / 897       100 %    335 / 335       100 %
+Total                 911 / 911       100 %    335 / 335       100 %
 ====================  ==============  =======  ==============  ========
 
 Continuous assignments carry no line point, so the top level, the
@@ -140,7 +140,7 @@ Group                       Points                                       Fewest 
 ==========================  ===========================================  ===============
 Packet types                WRITE, READ, SCAN and reserved at bus        129 (reserved
                             widths 8, 16 and 32                          at 8 and 32)
-Addressing and framing      broadcast WRITE and READ, WRITE and READ     19 (short READ)
+Addressing and framing      broadcast WRITE and READ, WRITE and READ     21 (short READ)
                             to a missing node, refused READ, a packet
                             cut in its header, WRITE, READ and SCAN,
                             tail words dropped after reset, overflow
@@ -163,7 +163,7 @@ repair_update and verdicts  update taken in the release and in an exit,  2 (upda
                             stray update, update meeting a repair        a repair write)
                             write, pass, fail, stopped and abandoned
                             verdicts
-Scan host                   UNLOAD and COMPARE slices, unaligned slice,  3 (rst_n in a
+Scan host                   UNLOAD and COMPARE slices, unaligned slice,  4 (rst_n in a
                             compare pass and fail (first and later),     capture)
                             overrun by spacing and in the entry,
                             flagged and cut short, slice after an
@@ -212,6 +212,8 @@ Each checks its result against the model or a rule of the datasheet.
   reaches, and into its analysis, pass-start and element states, which only
   the mbist unit bench reached before.
 
-The measured run took 13 minutes on two cores, builds included. A run with
-``--all`` took 38 minutes on eight cores shared with other jobs and gave the
-same figures.
+The measured run took 10 minutes on eight cores shared with other jobs,
+builds included, and an earlier run took 13 minutes on two cores. A run with
+``--all`` on the node's first implementation took 38 minutes on eight cores
+and gave the same figures as the default run of that time. It was not
+repeated on the current RTL.

@@ -50,57 +50,242 @@ Area
 ----
 
 The table gives the cells of each unit in the hierarchical default build
-against the plan's budget, as measured by ``make synth``.
+against the plan's budget, as measured by ``make synth``. The cells of a
+hierarchical build include buffers on constant and pass-through port bits
+that the flat build removes.
 
 ==========================  ======  =====  =====
 Unit                        Budget  Cells  Flops
 ==========================  ======  =====  =====
-mlb_sn_regs                 1,000   991    192
-mlb_mbist_bira              900     1,916  243
-mlb_mbist_seq               600     1,255  127
-mlb_mbist_collar, two       400     524    128
-mlb_sn_scan and mlb_sn_occ  400     993    129
-mlb_sn_link                 250     494    69
-mlb_mbist_repair            400     864    136
-Total                       3,950   7,044  1,026
+mlb_sn_regs                 1,000   1,107  192
+mlb_mbist_bira              900     1,868  243
+mlb_mbist_seq               600     1,162  159
+mlb_mbist_collar, two       400     460    64
+mlb_sn_scan and mlb_sn_occ  400     941    132
+mlb_sn_link                 250     485    69
+mlb_mbist_repair            400     472    136
+Top level                   none    7      2
+Total                       3,950   6,502  997
 ==========================  ======  =====  =====
 
-The flat default build has 6,265 cells (891 um2, 565 of them buffers),
+The flat default build has 5,712 cells (837 um2, 469 of them buffers),
 against the plan's limit of 5,000, so the node misses its area limit. The
-other flat builds have 7,098 cells at 32 channels, 6,762 at a 32-bit bus
-and 7,297 with the bridge, which alone takes about 950 cells in the
-hierarchical build. Only mlb_sn_regs is within its budget. The largest
-excesses are in the redundancy analysis, whose eight-entry fail list with
-its parallel compares and decode of 32 failing bits is most of its area,
-and in the March engine, whose first-fail record and fail counts take
-about 250 cells.
+other flat builds have 6,547 cells at 32 channels, 6,245 at a 32-bit bus
+and 6,639 with the bridge, which alone takes 975 cells in the hierarchical
+build. No unit is within its budget, and mlb_sn_regs, whose RTL is
+unchanged, moved above its budget only through the cells that a
+hierarchical build keeps at its ports.
+
+The first implementation had 6,265 cells flat. A second pass over every
+unit but the register file and the bridge took 553 cells out without a
+change at the ports. The collars now compare without a register and the
+engine keeps one record register, the repair stages share their load
+selects, the scan host rotates by the slice offset alone, and the analysis
+decodes the failing bits of a record in one tree. The largest excess
+remains the redundancy analysis, whose eight-entry fail list with its
+parallel address and bit compares, record decode and best-allocation
+compare take most of its area. Two datasheet rules cost notable area: the
+tie-break on the lowest addresses needs the best-allocation register and
+its compare (about 225 cells), and a slice at any bit offset needs a
+barrel rotator (about 175 cells).
 
 Timing
 ------
 
 No setup path fails at the slow corner at 320 MHz in any build. The table
-gives the worst setup slack after synthesis in picoseconds.
+gives the worst setup slack after synthesis in picoseconds, from the flat
+builds.
 
 =======  ==============  ===============  ====================
 Build    Any path        Register to      sn_in_clk, register
                          register         to register
 =======  ==============  ===============  ====================
-default  +1,187          +2,084           none
-ch32     +1,187          +2,146           none
-bus32    +1,187          +2,082           none
-async    +1,187          +2,068           +2,601
+default  +1,187          +2,114           none
+ch32     +1,187          +2,164           none
+bus32    +1,187          +2,122           none
+async    +1,187          +2,082           +2,601
 =======  ==============  ===============  ====================
 
 The worst path of every build is the collar's two-input select from a
 functional memory input to the memory output (func_mem_en to mem_en), a
 pass-through that spends 60 % of the period in the port budgets. The worst
 register-to-register paths are inside mlb_mbist_bira, from the record stage
-to the fail list. The longest cross-unit chain runs from sn_in_valid
-through mlb_sn_link and mlb_sn_scan to the register file, with over
-1,300 ps to spare. Hold after synthesis is at least +36.7 ps at the fast
-corner with ideal clocks.
+to the fail list. The longest cross-unit chain runs from sn_in_sop or
+sn_in_valid through mlb_sn_link and mlb_sn_scan to the register file, with
+over 1,350 ps to spare. Hold after synthesis is at least +36.7 ps at the
+fast corner with ideal clocks.
 
 Layout
 ======
 
-The node has not yet been laid out. ``make pnr`` covers the LBIST only.
+Flow
+----
+
+``make pnr`` lays out the node's default build whole (``rtl/mlb_sn.f``, no
+parameter overrides) with the stock OpenROAD flow, from the same
+``syn/sn_config.mk`` and ``syn/sn_constraints.sdc`` as ``make synth``. At
+about 6,300 placed cells the node is far below 40,000, so it is never split
+or reduced. The make target runs ``scripts/pnr.sh`` and then
+``scripts/netlist_sim.sh`` for each block in ``BLOCKS``, the LBIST first,
+and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
+cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
+cores and then runs its sign-off script on the result through the flow's
+``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
+an existing layout. The last run took 86 minutes on four cores, most of it
+in detailed routing.
+
+The floorplan and placement settings come from ``syn/flow.mk`` and are the
+LBIST's, as listed below. Other layout settings are the flow's defaults
+for ASAP7.
+
+=====================  =========  ==============================================
+Setting                Value      Effect
+=====================  =========  ==============================================
+CORE_UTILIZATION       45 %       core area from the synthesized cell area
+CORE_ASPECT_RATIO      1          square core
+CORE_MARGIN            2 um       core to die edge
+PLACE_DENSITY          0.60       global placement target density
+HOLD_SLACK_MARGIN      5 ps       hold repair margin over estimated parasitics
+=====================  =========  ==============================================
+
+Sign-off checks
+---------------
+
+The checks are those of the LBIST (Montbretia-LBIST implementation
+datasheet, section 6.2). The sign-off script loads ``6_final.odb`` with the
+parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
+clocks and checks setup, hold and the electrical limits at the slow (WC)
+and fast (BC) corners. The clock periods are read back from the final
+constraints, so a relaxed clock fails the run, and a report section that
+is missing or does not parse also fails it. The results of ``make pnr``
+are given in the table.
+
+==============================  ==========  =========  ======
+Check                           Result      Limit      Status
+==============================  ==========  =========  ======
+signal nets routed              7,311       all        pass
+router DRC violations           0           0          pass
+worst setup slack, WC           922.4 ps    0 ps       pass
+worst hold slack, WC            24.1 ps     0 ps       pass
+worst setup slack, BC           1,136.3 ps  0 ps       pass
+worst hold slack, BC            4.6 ps      0 ps       pass
+max-slew violations, WC         0           0          pass
+max-capacitance violations, WC  0           0          pass
+max-fanout violations, WC       0           0          pass
+max-slew violations, BC         0           0          pass
+max-capacitance violations, BC  0           0          pass
+max-fanout violations, BC       0           0          pass
+clk period                      3,125 ps    3,125 ps   pass
+sn_in_clk period                3,125 ps    3,125 ps   pass
+unconstrained endpoints         none        none       pass
+==============================  ==========  =========  ======
+
+The node has no latch, so the worst setup slack over all endpoints is also
+that of flops and ports. Further figures of the same run are listed
+below.
+
+=====================================  =========  =========
+Figure                                 WC         BC
+=====================================  =========  =========
+total negative slack, setup and hold   0 ps       0 ps
+worst slew, limit 320 ps               210.3 ps   105.3 ps
+worst capacitance, pin limit 23.0 fF   3.9 fF     3.9 fF
+largest fanout, limit 32               32         32
+=====================================  =========  =========
+
+``core_clk`` is the only endpoint without a delay, as after synthesis, and
+the check ignores it. The default build has no sinks on ``sn_in_clk``, which
+is defined so that ``sn_in_rst_n`` carries a delay.
+
+The worst setup path runs from an element register of mlb_mbist_seq
+through the engine's write data and the collar's select to
+``mem_wdata[63]``, and arrives at 1,265 ps against 2,187.5 ps required. The
+tightest hold path at BC runs from the core clock gate's enable flop in
+mlb_sn_occ to the enable pin of the gate, whose clock arrives about 109 ps
+later than the flop's. Five hold buffers bring it to 4.6 ps, just below the
+5 ps repair margin of ``syn/flow.mk``, which is applied against estimated
+parasitics.
+
+Cells and area
+--------------
+
+The figures below were measured by ``make pnr``. Cell counts and areas
+exclude tap, filler and decap cells, and utilization is the cell area over
+the core area.
+
+=============================  ===============  ===============
+Figure                         After placement  After routing
+=============================  ===============  ===============
+cells                          6,282            7,186
+utilization                    45.3 %           51.1 %
+cell area                      890.8 um2        1,006.0 um2
+core                           44.4 x 44.3 um   44.4 x 44.3 um
+wire length                                     27,993 um
+=============================  ===============  ===============
+
+The placed count is the synthesized netlist of 6,265 cells, less the
+buffers that the flow removes at floorplan, plus 446 input and output
+buffers and 104 buffers of the fanout and slew repair. Clock-tree synthesis
+and routing add 904 cells: 682 hold buffers, 142 clock-tree buffers, 67
+balancing loads and 13 delay buffers. Of the hold buffers 512 sit on
+``mem_rdata``, eight on each bit, because its minimum input delay (62.5 ps
+on clk) is below the clock insertion delay of the collars' read registers
+at BC (about 118 ps). Another 57 sit on ``sn_in_data``.
+
+Gate-level simulation
+---------------------
+
+``scripts/netlist_sim.sh sn`` runs the synthesized netlist
+(``1_2_yosys.v``) under Icarus with the ASAP7 RVT cell models and
+``empty.v``. The netlist has flat ports, so it is the simulation top itself
+and keeps the default parameters. The tests are in
+``dv/sn/netlist/test_sn_netlist.py``. Each runs in its own simulation, so
+every net starts at X, and its expected values come from the node's
+transaction model and its March and repair model. The results of
+``make pnr`` are listed below.
+
+======================  ======  ====================================================
+Test                    Result  Checks
+======================  ======  ====================================================
+test_reset_from_x       pass    some control outputs are X before reset, every one
+                                is known at both clk phases for 200 cycles after
+                                rst_n has been low for 8 cycles, and the release
+                                ends with the core clock running
+test_packets_and_march  pass    every output word of 22 control packets at
+                                BUS_WIDTH 16 matches the model, including reads of
+                                ID, CONFIG, a written SCAN_CTRL, a refused write, an
+                                unmapped read, a READ for another node and a
+                                broadcast WRITE, then a March C- run with repair on
+                                both memories matches the model in every memory
+                                request, the result registers, the pins and the
+                                repair ports
+======================  ======  ====================================================
+
+The control outputs are those whose value matters whatever the other
+outputs show: sn_out_valid, quiesce_req, core_reset_req, core_clk,
+core_scan_en, scan_mode, mem_en, mem_we, mem_row_en, mem_row_addr,
+mem_col_en, mem_col_idx, repair_so, mbist_active, mbist_pass and
+mbist_fail. The repair ports count because a memory uses them at all
+times. The other outputs are qualified by another port: sn_out_sop and
+sn_out_data by sn_out_valid, core_scan_in by a core_clk pulse with
+core_scan_en high, and mem_addr and mem_wdata by mem_en, while
+func_mem_rdata is mem_rdata. In the reset test the data inputs
+(sn_in_sop, sn_in_data, core_scan_out, func_mem_addr, func_mem_wdata,
+mem_rdata and repair_si) stay X. sn_out_sop, sn_out_data, mem_addr,
+mem_wdata and func_mem_rdata then stay X too, because they pass those
+inputs on while their qualifiers are low.
+
+In the March run memory 0 has three stuck-at cells, two of them in bit 5,
+and memory 1 has none. The run reads REPAIRED and GOOD, with a spare row
+and a spare column on memory 0, after 20,480 and 10,240 memory requests.
+The bench was also run on two netlists with one connection changed, in the
+link's output register and in the collar's write data, and
+test_packets_and_march failed on both.
+
+Open items
+----------
+
+Only the default build is laid out. The builds with 32 channels, a 32-bit
+bus or the input bridge are synthesized and timed by ``make synth`` only.
+The routed netlist (``6_final.v``) is not simulated, for the reason given
+for the LBIST (Montbretia-LBIST implementation datasheet, section 6.5).

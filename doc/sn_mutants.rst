@@ -47,6 +47,13 @@ mlb_mbist_bira    analysis and repair unit        237     7     3
 mlb_mbist_repair  analysis and repair unit        79      2     1
 ================  ==============================  ======  ====  =======
 
+Four rows later lost their lines when the March engine, the collar, the
+analysis and the repair registers were made smaller (rows 20, 21, 25 and
+30). Each such row is kept with the state ``gone`` and the reason, and
+``scripts/mutants.py --block sn replace`` drew one new row for each, from
+the logic lines of the same unit and class that no row uses yet (rows 31
+to 34). The table therefore holds 30 rows that plant.
+
 A unit bench is named wherever one covers the line, because its build is
 several times faster than the network's. Row 20 runs in the network
 testbench, since the March engine's unit bench reads the first-fail bits
@@ -83,8 +90,9 @@ they reach.
 Results
 =======
 
-The results below were measured by ``make mutants`` on the RTL of the
-table's commit. The last column names the check that failed first.
+The results below were measured by ``make mutants`` on the current RTL.
+The last column names the check that failed first in the run in which the
+row was first killed.
 
 ===  ================  =======  ================  ==============================  ==========  ====================
 Id   Unit              Class    Operator          Test                            Result      Seen by
@@ -108,28 +116,36 @@ Id   Unit              Class    Operator          Test                          
 17   mlb_mbist_seq     control  drop_negation     test_stuck_at                   killed      mlb_mbist_seq_chk
 18   mlb_mbist_seq     data     and_or_bitwise    test_march_c_minus_backgrounds  killed      test
 19   mlb_mbist_seq     data     and_or_logical    test_march_c_minus_backgrounds  killed      test
-20   mlb_mbist_seq     data     const_fill        test_clean_memories_pass        killed      scoreboard
-21   mlb_mbist_collar  data     const_fill        test_reset_mid_run              killed      mlb_mbist_collar_chk
+20   mlb_mbist_seq     data     const_fill        test_clean_memories_pass        gone        line removed
+21   mlb_mbist_collar  data     const_fill        test_reset_mid_run              gone        line removed
 22   mlb_mbist_bira    control  drop_negation     test_must_repair_word           killed      test
 23   mlb_mbist_bira    control  const_bit         test_must_repair_word           killed      test
 24   mlb_mbist_bira    control  and_or_bitwise    test_must_repair_word           killed      test
-25   mlb_mbist_bira    data     const_bit         test_must_repair_word           killed      test
+25   mlb_mbist_bira    data     const_bit         test_must_repair_word           gone        line removed
 26   mlb_mbist_bira    data     const_fill        test_must_repair_word           killed      mlb_mbist_bira_chk
 27   mlb_mbist_bira    data     const_fill        test_restart_and_reset          killed      mlb_mbist_bira_chk
 28   mlb_mbist_bira    data     const_fill        test_restart_and_reset          killed      mlb_mbist_bira_chk
 29   mlb_mbist_repair  control  drop_term         test_repair_chain               killed      mlb_mbist_repair_chk
-30   mlb_mbist_repair  data     const_fill        test_repair_registers           killed      mlb_mbist_repair_chk
+30   mlb_mbist_repair  data     const_fill        test_repair_registers           gone        line removed
+31   mlb_mbist_seq     data     drop_term         test_march_c_minus_backgrounds  equivalent  eqy
+32   mlb_mbist_collar  data     xor_to_or         test_stuck_at                   killed      mlb_mbist_collar_chk
+33   mlb_mbist_bira    data     const_fill        test_repair_stage_outcomes      killed      mlb_mbist_bira_chk
+34   mlb_mbist_repair  data     const_fill        test_absent_spare_ports_zero    killed      test
 ===  ================  =======  ================  ==============================  ==========  ====================
 
-Of the 30 rows, 29 were killed by their first named test and one is proved
-equivalent. No row was waived and no test had to be added. A checker kill
+Of the 30 rows that plant, 28 are killed and two are proved equivalent.
+No row is waived. Row 34 survived its first named test, because no test
+read the repair ports of a spare kind that a build leaves out, so the
+datasheet now states that such a port reads zero and
+``test_absent_spare_ports_zero`` checks it in the four builds without
+spare rows or without spare columns. A checker kill
 is an assertion of a bound checker failing inside the named test, and the
 scoreboard is the network environment's word-by-word compare with the
 node model. Row 16 holds the March engine in idle, and the unit bench's
 limit of 200,000 cycles per run ends the test.
 
-The run of all 30 rows took 17 min 41 s of wall-clock time, two rows at a
-time on a machine shared with other builds. A row takes 30 to 50 s in a
+The first run of the 30 original rows took 17 min 41 s of wall-clock
+time, two rows at a time on a machine shared with other builds. A row takes 30 to 50 s in a
 unit bench and 75 to 95 s in the network testbench, most of it in the
 build.
 
@@ -157,3 +173,14 @@ eqy proved all 1,232 partitions of ``mlb_sn_top`` equal in about three
 minutes. The same command for row 11, which sets the read data to all ones,
 fails, among others on the link's read word, so the unmatched nets do not
 hide a change that reaches a port.
+
+Row 31 changes ``1'(b & 1)`` to ``1'(b)`` in the constant function that
+builds the odd-bit mask of the column backgrounds. A cast to one bit keeps
+bit 0 of the index, which is what the AND with one gives, so the two lines
+are equal at every width. eqy proved the row equivalent at the default
+parameters with the command below, without unmatched nets.
+
+.. code-block:: sh
+
+   scripts/mutants.py --block sn equiv --id 31 --top mlb_sn_top \
+       --list rtl/mlb_sn.f

@@ -135,6 +135,18 @@ test_sn_reset          each node's rst_n alone in mid-packet and mid-stream,   S
 test_sn_bridge         latency, pacing at and past the rule, overflow and its  N8, M2
                        marker, WRITE and SCAN packets cut at the bridge, the
                        scan spacing rule behind the bridge
+test_sn_coverage_gaps  a status write-one-to-clear meeting a stray update,    none
+                       one sparse cell more than the fail list holds, ABORT
+                       at each edge across the end of a test and of a
+                       verify pass
+test_sn_plan           ABORT in each phase of the exit after a clean,          S1, S2, S4
+                       failing, repaired and unrepairable run, repair_update
+                       at every edge of APPLY, a SCAN packet cut by an
+                       upstream reset and a WRITE and a SCAN packet cut by
+                       a bridge overflow at every word, a custom program
+                       aborted in each memory, each reset alone in a scan
+                       stream and a BIST run with an access in the first
+                       cycle after it, absent spare kinds' repair ports
 =====================  ======================================================  ==============
 
 Formal proofs

@@ -91,10 +91,12 @@ sees the block through `sw/mlb_regs.h`.
 ### Layout
 
 Outside CI, `make synth`, `make faultcov` and `make pnr` measure area,
-timing, fault coverage and layout. `make pnr` lays out the LBIST's whole default
-build (`rtl/mlb.f`, all three options present, EDT_EN = 1) from
-`syn/config.mk` and `syn/constraints.sdc`. At about 3,800 placed cells it
-is far below 40,000, so no block is reduced or split. It fails unless
+timing, fault coverage and layout. `make pnr` lays out each block's whole
+default build: the LBIST (`rtl/mlb.f`, all three options present,
+EDT_EN = 1) from `syn/config.mk` and `syn/constraints.sdc`, and the scan
+network node (`rtl/mlb_sn.f`, default parameters) from `syn/sn_config.mk`
+and `syn/sn_constraints.sdc`. At about 3,800 and 6,300 placed cells both
+are far below 40,000, so no block is reduced or split. It fails unless
 every signal net is routed, the router reports no DRC violation, and the
 routed design with extracted parasitics shows, at both the slow (WC) and
 the fast (BC) corner, no negative setup or hold slack and no max-slew,
@@ -260,18 +262,18 @@ in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Node area, default build, flat | under 5,000 cells (plan limit) | 6,265 cells, missed | make synth |
-| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 7,044 cells, only mlb_sn_regs within its budget | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,068 ps or more | make synth |
+| Node area, default build, flat | under 5,000 cells (plan limit) | 5,712 cells, missed | make synth |
+| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,502 cells, no unit within its budget | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,081 ps or more | make synth |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make test |
-| Top-level runs from random initial state, 11 configurations | all pass | 182 of 182 | make test |
-| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 30 | make test |
+| Top-level runs from random initial state, 11 configurations | all pass | 196 of 196 | make test |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 | make test |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (897) | make coverage |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (911) | make coverage |
 | RTL branch coverage | at least 90 % | 100 % (335) | make coverage |
 | Test-plan cover points | all | 151 of 151 | make coverage |
-| Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing) | all proved | 3 unbounded proofs and 3 covers pass | make formal |
-| Mutants (30 rows drawn across the nine units) | all killed or proved equivalent | 29 killed, 1 proved equivalent | make mutants |
+| Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing, bridge order and resets) | all proved | 4 unbounded proofs, 1 proof to 34 steps and 5 covers pass | make formal |
+| Mutants (30 rows that plant, across the nine units) | all killed or proved equivalent | 28 killed, 2 proved equivalent | make mutants |
 
 ### Known issues
 
@@ -279,11 +281,12 @@ The node is not yet released. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Area over the plan's limit (6,265 cells flat against 5,000) | One implementation so far. The redundancy analysis (1,916 cells against 900) and the March engine (1,255 against 600) are the largest excesses. The datasheet's features are all built. |
-| No layout of the node | `make pnr` lays out the LBIST only. The node has been synthesized and timed, not placed and routed. |
+| Area over the plan's limit (5,712 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,868 cells against 900) and the March engine (1,162 against 600) remain the largest excesses, and the datasheet's features are all built. |
+| Hold buffers on mem_rdata | The 2 % minimum input delay of mem_rdata is below the collars' clock insertion at the fast corner, so the layout puts 512 hold buffers on it. A memory output with a realistic minimum delay would need none. |
 | Core must not raise quiesce_ack after quiesce_req falls | After an abandoned entry the node returns to idle as soon as it sees quiesce_ack low, so an acknowledge still in the synchronizer could be taken by a new entry. The datasheet states this as an integration rule. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
-| Bridge bounds measured, not proven | The latency, pacing and reset bounds of the bridge are derived by counting synchronizer edges and checked at four clock ratios. The bridge has no formal proof. |
+| Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
+| No bound on a second bridge handshake | After overlapping resets the bridge can run its reset handshake twice. The integration rule asks rst_n to wait for the end of the second one, for which the datasheet gives no number. |
 | Protocol model cut to bus width 16 | The Murphi model leaves out the two-word header of width 8, register values, REFUSED and CAPTURE, and runs with a two-word FIFO. |
 | Repair chain and packet writes | A repair register write that commits between two shifts of the serial chain is taken. An integration rule forbids shifting the chain while packets write repair registers. |
 
