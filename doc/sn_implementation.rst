@@ -131,7 +131,7 @@ and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
 cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
 cores and then runs its sign-off script on the result through the flow's
 ``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
-an existing layout. The last run took 86 minutes on four cores, most of it
+an existing layout. The last run took 43 minutes on four cores, most of it
 in detailed routing.
 
 The floorplan and placement settings come from ``syn/flow.mk`` and are the
@@ -163,12 +163,12 @@ are given in the table.
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              7,311       all        pass
+signal nets routed              6,965       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           922.4 ps    0 ps       pass
-worst hold slack, WC            24.1 ps     0 ps       pass
-worst setup slack, BC           1,136.3 ps  0 ps       pass
-worst hold slack, BC            4.6 ps      0 ps       pass
+worst setup slack, WC           830.0 ps    0 ps       pass
+worst hold slack, WC            26.9 ps     0 ps       pass
+worst setup slack, BC           1,118.9 ps  0 ps       pass
+worst hold slack, BC            11.2 ps     0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -188,8 +188,8 @@ below.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew, limit 320 ps               210.3 ps   105.3 ps
-worst capacitance, pin limit 23.0 fF   3.9 fF     3.9 fF
+worst slew, limit 320 ps               197.6 ps   110.0 ps
+worst capacitance, pin limit 23.0 fF   7.9 fF     7.9 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
@@ -199,12 +199,10 @@ is defined so that ``sn_in_rst_n`` carries a delay.
 
 The worst setup path runs from an element register of mlb_mbist_seq
 through the engine's write data and the collar's select to
-``mem_wdata[63]``, and arrives at 1,265 ps against 2,187.5 ps required. The
-tightest hold path at BC runs from the core clock gate's enable flop in
-mlb_sn_occ to the enable pin of the gate, whose clock arrives about 109 ps
-later than the flop's. Five hold buffers bring it to 4.6 ps, just below the
-5 ps repair margin of ``syn/flow.mk``, which is applied against estimated
-parasitics.
+``mem_wdata[19]``, and arrives at 1,357.5 ps against 2,187.5 ps required.
+The tightest hold path at BC runs from the core clock gate's enable flop in
+mlb_sn_occ through a chain of hold buffers to the enable pin of the gate,
+whose clock arrives later than the flop's, and has 11.2 ps of slack.
 
 Cells and area
 --------------
@@ -216,21 +214,20 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          6,282            7,186
-utilization                    45.3 %           51.1 %
-cell area                      890.8 um2        1,006.0 um2
-core                           44.4 x 44.3 um   44.4 x 44.3 um
-wire length                                     27,993 um
+cells                          5,805            6,838
+utilization                    45.6 %           52.1 %
+cell area                                       962.7 um2
+core                           43.0 x 42.9 um   43.0 x 42.9 um
+wire length                                     26,904 um
 =============================  ===============  ===============
 
-The placed count is the synthesized netlist of 6,265 cells, less the
-buffers that the flow removes at floorplan, plus 446 input and output
-buffers and 104 buffers of the fanout and slew repair. Clock-tree synthesis
-and routing add 904 cells: 682 hold buffers, 142 clock-tree buffers, 67
-balancing loads and 13 delay buffers. Of the hold buffers 512 sit on
-``mem_rdata``, eight on each bit, because its minimum input delay (62.5 ps
-on clk) is below the clock insertion delay of the collars' read registers
-at BC (about 118 ps). Another 57 sit on ``sn_in_data``.
+The placed count is the synthesized netlist of 5,712 cells, less the
+buffers that the flow removes at floorplan, plus 191 input and 255 output
+buffers and 59 buffers of the fanout and slew repair. Clock-tree synthesis
+and routing add 1,033 cells, 814 of them hold buffers. Of the hold buffers
+574 sit on ``mem_rdata``, because its minimum input delay (62.5 ps on clk)
+is below the clock insertion delay of the collars' read registers at BC.
+Another 68 sit on ``sn_in_data`` and 47 on ``core_scan_out``.
 
 Gate-level simulation
 ---------------------

@@ -268,6 +268,11 @@ in the last column.
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make test |
 | Top-level runs from random initial state, 11 configurations | all pass | 196 of 196 | make test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 | make test |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 198 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +830 / +1,119 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +26.9 / +11.2 ps | make pnr |
+| Synthesized netlist from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | make pnr |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
 | RTL line coverage (procedural lines) | at least 90 % | 100 % (911) | make coverage |
 | RTL branch coverage | at least 90 % | 100 % (335) | make coverage |
@@ -282,7 +287,7 @@ The node is not yet released. The items below are open.
 | Item | Reason |
 |---|---|
 | Area over the plan's limit (5,712 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,868 cells against 900) and the March engine (1,162 against 600) remain the largest excesses, and the datasheet's features are all built. |
-| Hold buffers on mem_rdata | The 2 % minimum input delay of mem_rdata is below the collars' clock insertion at the fast corner, so the layout puts 512 hold buffers on it. A memory output with a realistic minimum delay would need none. |
+| Hold buffers on mem_rdata | The 2 % minimum input delay of mem_rdata is below the collars' clock insertion at the fast corner, so the layout puts 574 of its 814 hold buffers on it. A memory output with a realistic minimum delay would need none. |
 | Core must not raise quiesce_ack after quiesce_req falls | After an abandoned entry the node returns to idle as soon as it sees quiesce_ack low, so an acknowledge still in the synchronizer could be taken by a new entry. The datasheet states this as an integration rule. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
 | Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
