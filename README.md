@@ -267,7 +267,7 @@ in the last column.
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,081 ps or more | make synth |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make test |
 | Top-level runs from random initial state, 11 configurations | all pass | 196 of 196 | make test |
-| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 | make test |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 pass, and one March engine test that needs two memories is skipped in the one-memory build | make test |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
 | Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 198 ps against 320 ps) | make pnr |
 | Worst setup slack, WC and BC, after routing | 0 or more | +830 / +1,119 ps | make pnr |
