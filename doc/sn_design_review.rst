@@ -74,8 +74,15 @@ N7    Slices that met a host still in its entry      medium    A SCAN packet tha
       lagged the stream by a shift.
 N8    The bridge's behaviour was not specified, so   medium    The datasheet's bridge section gives the latency,   bridge unit tests, test_bridge_overflow,
       IN_ASYNC builds could not be verified.                   the pacing rule, overflow and both resets.          test_bridge_reset_alone
-N9    A core that never acknowledged quiesce_req     medium    A disable or ABORT before the acknowledge abandons  test_entry_abandoned, test_bist_abort_points
-      kept the node busy until rst_n.                          the entry and drops quiesce_req.
+N9    A core that never acknowledged quiesce_req     medium    None in the RTL. Dropping quiesce_req before the    test_silent_core_holds_entry,
+      kept the node busy until rst_n.                          acknowledge let a late acknowledge stop the clock   test_disable_every_entry_cycle,
+                                                               of a core that was not quiesced at the next entry,  test_abort_every_entry_cycle,
+                                                               so a disable or ABORT now waits for the             test_bist_abort_every_entry_cycle,
+                                                               acknowledge and every entry completes the           test_entry_abandoned, test_bist_abort_points
+                                                               four-phase handshake. An integration rule asks the
+                                                               core to answer every quiesce_req, and the
+                                                               datasheet states that a silent core holds the node
+                                                               in its entry until rst_n.
 N10   A repair register write that commits           low       None in the RTL. An integration rule forbids        none, integration rule in the datasheet
       between two shifts of the chain is taken.                shifting the chain while packets write repair
                                                                registers.

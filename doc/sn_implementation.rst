@@ -57,24 +57,24 @@ that the flat build removes.
 ==========================  ======  =====  =====
 Unit                        Budget  Cells  Flops
 ==========================  ======  =====  =====
-mlb_sn_regs                 1,000   1,107  192
-mlb_mbist_bira              900     1,868  243
+mlb_sn_regs                 1,000   1,195  193
+mlb_mbist_bira              900     1,922  243
 mlb_mbist_seq               600     1,162  159
 mlb_mbist_collar, two       400     460    64
-mlb_sn_scan and mlb_sn_occ  400     941    132
+mlb_sn_scan and mlb_sn_occ  400     886    132
 mlb_sn_link                 250     485    69
 mlb_mbist_repair            400     472    136
 Top level                   none    7      2
-Total                       3,950   6,502  997
+Total                       3,950   6,589  998
 ==========================  ======  =====  =====
 
-The flat default build has 5,712 cells (837 um2, 469 of them buffers),
+The flat default build has 5,910 cells (851 um2, 495 of them buffers),
 against the plan's limit of 5,000, so the node misses its area limit. The
-other flat builds have 6,547 cells at 32 channels, 6,245 at a 32-bit bus
-and 6,639 with the bridge, which alone takes 975 cells in the hierarchical
-build. No unit is within its budget, and mlb_sn_regs, whose RTL is
-unchanged, moved above its budget only through the cells that a
-hierarchical build keeps at its ports.
+other flat builds have 6,479 cells at 32 channels, 6,283 at a 32-bit bus
+and 6,711 with the bridge, which alone takes 975 cells in the hierarchical
+build. No unit is within its budget. The four-phase quiesce entry of
+release 1.0 added one handshake state to mlb_sn_regs and 198 cells to the
+flat default build, which had 5,712 cells before it.
 
 The first implementation had 6,265 cells flat. A second pass over every
 unit but the register file and the bridge took 553 cells out without a
@@ -100,10 +100,10 @@ builds.
 Build    Any path        Register to      sn_in_clk, register
                          register         to register
 =======  ==============  ===============  ====================
-default  +1,187          +2,114           none
-ch32     +1,187          +2,164           none
-bus32    +1,187          +2,122           none
-async    +1,187          +2,082           +2,601
+default  +1,187          +2,184           none
+ch32     +1,187          +2,185           none
+bus32    +1,187          +2,098           none
+async    +1,187          +2,055           +2,601
 =======  ==============  ===============  ====================
 
 The worst path of every build is the collar's two-input select from a

@@ -203,9 +203,9 @@ so that the core's first clock edge after a scan or a BIST run finds it in
 reset, whether its reset is synchronous or not. The core's reset must be
 asserted without core_clk, because the core clock is stopped until the
 node sees the acknowledge. The SoC must answer core_reset_req after every
-rst_n, or the node stays busy. A core must not raise quiesce_ack after
-quiesce_req has fallen, because after an abandoned entry the node returns
-to idle as soon as it sees quiesce_ack low. The SoC must not
+rst_n, or the node stays busy. The core must answer every quiesce_req,
+also one that a disable or an ABORT has overtaken, because the node ends an
+entry only through the four-phase handshake (section 7.1). The SoC must not
 derive ``rst_n`` from core_reset_req. Two nodes with one node_id on a chain
 are an integration error, and node_id 63 is the broadcast address, which no
 node may carry.
@@ -331,7 +331,7 @@ addition to the rules of section 6.4.
 =========  ====================  ======  ==========  ============================
 Address    Name                  Access  Reset       Refused while
 =========  ====================  ======  ==========  ============================
-0x00       ID                    RO      0x534E0001  always (read only)
+0x00       ID                    RO      0x00534E10  always (read only)
 0x01       CONFIG                RO      build       always (read only)
 0x02       STATUS                RO/W1C  0           never
 0x03       COMMAND               WO      0           see section 6.3
@@ -364,8 +364,9 @@ The fields of each register are listed below.
 ====================  =======  ===================================================
 Register              Bits     Field
 ====================  =======  ===================================================
-ID                    31:16    BLOCK, 0x534E
-ID                    15:0     VERSION, 0x0001
+ID                    31:8     BLOCK, 0x00534E ("SN")
+ID                    7:4      MAJOR, release major number
+ID                    3:0      MINOR, release minor number
 CONFIG                1:0      BUS, 0 for W = 8, 1 for 16, 2 for 32
 CONFIG                2        IN_ASYNC
 CONFIG                8:3      NUM_CHANNELS
@@ -420,6 +421,12 @@ REPAIR_ROWS m         16r+13:  spare row r address, r below SR
 REPAIR_COLS m         8c+7     spare column c enable, c below SC
 REPAIR_COLS m         8c+5:8c  spare column c bit index, c below SC
 ====================  =======  ===================================================
+
+The release of the node is MAJOR.MINOR, so release 1.0 reads 0x10 in
+ID[7:0]. The fields are placed as in the LBIST controller's ID register.
+Software identifies the node by BLOCK and reads the release from MAJOR and
+MINOR (``MLB_SN_ID_BLOCK_MASK``, ``MLB_SN_ID_MAJOR_MASK`` and
+``MLB_SN_ID_MINOR_MASK`` with their shifts in ``sw/mlb_sn_regs.h``).
 
 SELECT bits of absent memories, address bits at and above AW, and entries
 of absent spares read zero and ignore writes. The fail counts saturate at
@@ -491,6 +498,8 @@ repair_shift and repair_update                 the copy takes the stage as it
 ABORT and the last pass of a run ending        the run ends, finished results
                                                stand
 ABORT during the exit of a finished run        taken, no effect
+a second ABORT while a BIST run's entry        taken, no effect
+waits for quiesce_ack after the first
 SCAN_CTRL disable or ABORT and a pulse         the sequence completes, with
 sequence, also in SETTLE or between launch     launch and capture, then the
 and capture                                    exit runs
@@ -522,11 +531,23 @@ STATUS.SCAN_READY rises at edge G + 2, so the first shift pulse comes at
 edge G + 4 or later. For a BIST run, the engine starts. For APPLY, the copy
 is made.
 
-A disable or an ABORT that commits at or before the edge at which the node
-sees quiesce_ack abandons the entry: the node drops quiesce_req, waits for quiesce_ack low
-and returns to idle without taking the core. An aborted BIST run then ends
-with BIST_DONE set, every memory NOT_RUN and neither mbist_pass nor
-mbist_fail.
+The entry is a four-phase handshake. quiesce_req stays high until the node
+sees quiesce_ack high, and a new entry starts only after the node has seen
+quiesce_ack low, so no acknowledge of an earlier entry can reach a later
+one. A disable or an ABORT that commits at or before the edge at which the
+node sees quiesce_ack is kept until that edge. The node then leaves the
+entry at once without taking the core. quiesce_req falls at that edge, the
+collars stay functional and the core clock keeps running, and the node is
+idle again, with STATUS.BUSY low, in the cycle after it sees quiesce_ack
+low. An aborted BIST run then ends with BIST_DONE set, every memory NOT_RUN
+and neither mbist_pass nor mbist_fail.
+
+A core that never raises quiesce_ack keeps the node in its entry until
+rst_n, also after a disable or an ABORT. Software then reads STATUS.BUSY as
+one and STATUS.SCAN_READY as zero, and for a BIST run STATUS.BIST_ACTIVE as
+one, and every start is refused. A disable is still taken and clears
+SCAN_CTRL.ENABLE at once, and an ABORT is still taken, but neither changes
+the core ports until the acknowledge comes.
 
 Exit
 ----

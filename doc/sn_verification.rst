@@ -117,7 +117,13 @@ test_sn_scan           entry and exit, UNLOAD of the testbench core, COMPARE   S
                        without capture, overruns in short packets and in
                        the entry, random streams
 test_sn_handshake      entry, exit and release order, abort and rst_n in       S4, N4, N9
-                       mid-scan, abandoned entry, refusals while busy
+                       mid-scan, a stop kept through the entry, refusals
+                       while busy
+test_sn_entry_stop     a disable and an ABORT at every cycle of the entry      N9
+                       against acknowledge lags of 0 to 6 cycles, each
+                       followed at once by a new entry with no core_clk
+                       stop before its own acknowledge, a BIST abort sweep
+                       and a core that never acknowledges
 test_sn_mbist          March C- with every background, custom programs, clean  S4, N4, N9
                        and faulty memories, BIST refusals, aborts at several
                        points, exit and rst_n in mid-BIST, the clock and

@@ -122,8 +122,11 @@ package mlb_sn_pkg;
   // --------------------------------------------------------------------------
   // Register fields
   // --------------------------------------------------------------------------
-  localparam logic [15:0] ID_BLOCK   = 16'h534E;
-  localparam logic [15:0] ID_VERSION = 16'h0001;
+  // ID: block code "SN" above the release, major and minor
+  localparam logic [23:0] ID_BLOCK = 24'h00534E;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [REG_DATA_WIDTH-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // STATUS
   localparam int unsigned ST_SCAN_READY   = 0;

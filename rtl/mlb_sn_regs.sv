@@ -121,7 +121,8 @@ module mlb_sn_regs
     HS_FIRST_EDGE,
     HS_SECOND_EDGE,
     HS_RESET_LOW,
-    HS_QUIESCE_LOW
+    HS_QUIESCE_LOW,
+    HS_LEAVE
   } hs_state_e;
 
   hs_state_e                 state;
@@ -432,12 +433,19 @@ module mlb_sn_regs
         end
       end
 
-      // A stop in the cycle the acknowledge is seen still abandons the entry.
+      // A stop before the acknowledge keeps quiesce_req up until it is seen,
+      // so that no acknowledge is still in the synchronizer at the next entry.
       HS_QUIESCE: begin
-        if (stop_commit) begin
+        if (quiesce_ack_sync) begin
+          state_next = stop_commit ? HS_QUIESCE_LOW : HS_ENTRY;
+        end else if (stop_commit) begin
+          state_next = HS_LEAVE;
+        end
+      end
+
+      HS_LEAVE: begin
+        if (quiesce_ack_sync) begin
           state_next = HS_QUIESCE_LOW;
-        end else if (quiesce_ack_sync) begin
-          state_next = HS_ENTRY;
         end
       end
 
@@ -675,7 +683,7 @@ module mlb_sn_regs
       read_word[i] = '0;
     end
 
-    read_word[WORD_ID]                                           = {ID_BLOCK, ID_VERSION};
+    read_word[WORD_ID]                                           = ID_VALUE;
     read_word[WORD_CONFIG]                                       = CONFIG_VALUE;
     read_word[WORD_STATUS][ST_SCAN_READY]                        = scan_ready;
     read_word[WORD_STATUS][ST_BIST_ACTIVE]                       = mbist_active;

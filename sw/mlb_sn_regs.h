@@ -39,8 +39,7 @@
  * Reset and constant values
  * ============================================================================
  */
-#define MLB_SN_ID_VALUE                0x534E0001
-#define MLB_SN_ID_BLOCK                0x534E
+#define MLB_SN_ID_VALUE                0x00534E10
 #define MLB_SN_SCAN_CTRL_RESET         0x00000088
 #define MLB_SN_MARCH0_RESET            0x200C1002
 #define MLB_SN_MARCH1_RESET            0xA00C2009
@@ -77,6 +76,15 @@
  * Fields
  * ============================================================================
  */
+
+/* ID, block code "SN" and the release as major.minor (0x10 is 1.0) */
+#define MLB_SN_ID_BLOCK_SHIFT              8
+#define MLB_SN_ID_BLOCK_MASK               0xFFFFFF00
+#define MLB_SN_ID_BLOCK                    0x00534E
+#define MLB_SN_ID_MAJOR_SHIFT              4
+#define MLB_SN_ID_MAJOR_MASK               0x000000F0
+#define MLB_SN_ID_MINOR_SHIFT              0
+#define MLB_SN_ID_MINOR_MASK               0x0000000F
 
 /* CONFIG */
 #define MLB_SN_CONFIG_BUS_SHIFT            0

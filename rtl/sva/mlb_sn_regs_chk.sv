@@ -84,6 +84,9 @@ module mlb_sn_regs_chk
   logic update_seen;
   logic records_hidden;
   logic overrun_seen;
+  logic stop_kept;
+  logic quiesce_acked;
+  logic quiesce_released;
 
   logic command_write;
   logic program_write;
@@ -112,12 +115,15 @@ module mlb_sn_regs_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reset_ack_seen <= 1'b0;
-      core_taken     <= 1'b0;
-      in_release     <= 1'b1;
-      update_seen    <= 1'b0;
-      records_hidden <= 1'b0;
-      overrun_seen   <= 1'b0;
+      reset_ack_seen   <= 1'b0;
+      core_taken       <= 1'b0;
+      in_release       <= 1'b1;
+      update_seen      <= 1'b0;
+      records_hidden   <= 1'b0;
+      overrun_seen     <= 1'b0;
+      stop_kept        <= 1'b0;
+      quiesce_acked    <= 1'b0;
+      quiesce_released <= 1'b0;
     end else begin
       if (!core_reset_req) begin
         reset_ack_seen <= 1'b0;
@@ -150,6 +156,24 @@ module mlb_sn_regs_chk
       end else if (overrun_event) begin
         overrun_seen <= 1'b1;
       end
+
+      if (!quiesce_req) begin
+        stop_kept <= 1'b0;
+      end else if (entering && stop_commit) begin
+        stop_kept <= 1'b1;
+      end
+
+      if (!quiesce_req) begin
+        quiesce_acked <= 1'b0;
+      end else if (quiesce_ack_sync) begin
+        quiesce_acked <= 1'b1;
+      end
+
+      if (quiesce_req) begin
+        quiesce_released <= 1'b0;
+      end else if (!quiesce_ack_sync) begin
+        quiesce_released <= 1'b1;
+      end
     end
   end
 
@@ -159,17 +183,19 @@ module mlb_sn_regs_chk
   // ==========================================================================
   // Entry
   // ==========================================================================
+  // a stop in the entry is kept until the acknowledge is seen
   entry_waits_for_ack :
   assert property (@(posedge clk) disable iff (!checking)
-    entering && !quiesce_ack_sync && !stop_commit |=> quiesce_req && !hold);
+    entering && !quiesce_ack_sync |=> quiesce_req && !hold);
 
   entry_takes_core_at_ack :
   assert property (@(posedge clk) disable iff (!checking)
-    entering && quiesce_ack_sync && !stop_commit |=> quiesce_req && hold);
+    entering && quiesce_ack_sync && !stop_commit && !stop_kept |=> quiesce_req && hold);
 
-  entry_abandoned_on_stop :
+  entry_left_at_ack :
   assert property (@(posedge clk) disable iff (!checking)
-    entering && stop_commit |=> !quiesce_req && !hold && !core_reset_req);
+    entering && quiesce_ack_sync && (stop_commit || stop_kept) |=> !quiesce_req && !hold
+      && !core_reset_req);
 
   hold_taken_after_quiesce :
   assert property (@(posedge clk) disable iff (!checking) $past(
@@ -177,7 +203,26 @@ module mlb_sn_regs_chk
   ) && $rose(
       hold
   ) |-> $past(
-      entering && quiesce_ack_sync && !stop_commit
+      entering && quiesce_ack_sync && !stop_commit && !stop_kept
+  ));
+
+  // ==========================================================================
+  // Four-phase quiesce handshake
+  // ==========================================================================
+  quiesce_req_held_until_ack :
+  assert property (@(posedge clk) disable iff (!checking) $past(
+      rst_n
+  ) && $fell(
+      quiesce_req
+  ) |-> $past(
+      quiesce_acked || quiesce_ack_sync
+  ));
+
+  quiesce_req_after_ack_low :
+  assert property (@(posedge clk) disable iff (!checking) $rose(
+      quiesce_req
+  ) |-> $past(
+      quiesce_released
   ));
 
   // scan_mode one edge after hold, SCAN_READY two edges after scan_mode
@@ -247,7 +292,7 @@ module mlb_sn_regs_chk
   ) && $fell(
       quiesce_req
   ) |-> !hold && !core_reset_req && ($past(
-      entering && stop_commit
+      entering && quiesce_ack_sync && (stop_commit || stop_kept)
   ) || $past(
       !reset_ack_sync
   )));

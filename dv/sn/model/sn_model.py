@@ -57,7 +57,11 @@ REG_REPAIR_ROWS0       = 0x18
 REG_REPAIR_COLS0       = 0x19
 REG_LIMIT              = 0x80
 
-ID_VALUE        = 0x534E0001
+# ID, block code "SN" and release 1.0
+ID_BLOCK        = 0x534E
+ID_MAJOR        = 1
+ID_MINOR        = 0
+ID_VALUE        = ID_BLOCK << 8 | ID_MAJOR << 4 | ID_MINOR
 SCAN_CTRL_RESET = 0x00000088
 MARCH_C_MINUS   = (0x200C1002, 0xA00C2009, 0x1000A009, 0x00000000)
 
@@ -108,11 +112,12 @@ READY_AFTER_SCAN_MODE = 2
 RELEASE = "release"
 IDLE    = "idle"
 ENTRY   = "entry"
+LEAVE   = "leave"
 SCAN    = "scan"
 EXIT    = "exit"
 BIST    = "bist"
 APPLY   = "apply"
-TRANSIENT = (RELEASE, ENTRY, EXIT, APPLY)
+TRANSIENT = (RELEASE, ENTRY, LEAVE, EXIT, APPLY)
 
 
 class ModelUncertain(Exception):
@@ -438,7 +443,7 @@ class SnNode:
 
     def settle(self):
         """The running handshake sequence has ended at the ports."""
-        if self.phase in (RELEASE, EXIT, APPLY):
+        if self.phase in (RELEASE, LEAVE, EXIT, APPLY):
             self.phase = IDLE
         elif self.phase == ENTRY:
             raise ModelUncertain("an entry settles through entry_done()")
@@ -627,9 +632,10 @@ class SnNode:
         return False
 
     def disable(self):
-        self.phase = EXIT
+        # A stop in the entry waits for quiesce_ack, then leaves without the core.
+        self.phase = LEAVE if self.phase == ENTRY else EXIT
         self.ready_edge = None
-        if self.core is not None and self.reset_core_on_exit:
+        if self.phase == EXIT and self.core is not None and self.reset_core_on_exit:
             self.core.reset()
 
     def command(self, bits):

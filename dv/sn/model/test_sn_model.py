@@ -3,12 +3,14 @@
 # =============================================================================
 
 import random
+import re
 import sys
 from pathlib import Path
 
 import pytest
 
 MODEL_DIR = Path(__file__).resolve().parent
+HEADER = MODEL_DIR.parents[2] / "sw" / "mlb_sn_regs.h"
 sys.path.insert(0, str(MODEL_DIR))
 
 import sn_model as sm  # noqa: E402
@@ -91,13 +93,28 @@ def test_payload_bit_positions():
 def test_reset_values_and_config():
     network, params = chain(16, 8, mem_addr_width=10)
     node = network.node(17)
-    assert node.read_reg(REG_ID)[0] == 0x534E0001
+    assert node.read_reg(REG_ID)[0] == 0x00534E10
     assert node.read_reg(REG_SCAN_CTRL)[0] == 0x00000088
     assert [node.read_reg(REG_MARCH0 + k)[0] for k in range(4)] == [0x200C1002, 0xA00C2009, 0x1000A009, 0]
     assert node.read_reg(REG_MBIST_CTRL)[0] == 0x3
     # BUS 1, N 8, two memories, AW 10, DW 32, latency 1, two spares of each kind
     expected = 1 | 8 << 3 | 2 << 9 | 10 << 12 | 32 << 16 | 2 << 24 | 2 << 26
     assert node.read_reg(REG_CONFIG)[0] == expected == 0x0A20A441
+
+
+def test_id_fields_from_header():
+    defines = {}
+    for line in HEADER.read_text().splitlines():
+        match = re.match(r"#define\s+MLB_SN_(ID_\w+)\s+(0x[0-9A-Fa-f]+|\d+)\s*$", line)
+        if match:
+            defines[match.group(1)] = int(match.group(2), 0)
+    value = sm.ID_VALUE
+    assert defines["ID_VALUE"] == value
+    assert (value & defines["ID_BLOCK_MASK"]) >> defines["ID_BLOCK_SHIFT"] == defines["ID_BLOCK"] == 0x534E
+    assert (value & defines["ID_MAJOR_MASK"]) >> defines["ID_MAJOR_SHIFT"] == 1
+    assert (value & defines["ID_MINOR_MASK"]) >> defines["ID_MINOR_SHIFT"] == 0
+    fields = defines["ID_BLOCK_MASK"] | defines["ID_MAJOR_MASK"] | defines["ID_MINOR_MASK"]
+    assert value & ~fields == 0
 
 
 def test_unmapped_and_read_only():
@@ -132,8 +149,8 @@ def test_scan_ctrl_rules():
     assert node.write_reg(REG_SCAN_CTRL, config)
     assert not node.write_reg(REG_SCAN_CTRL, scan_ctrl_word(0, MODE_COMPARE, 6, 9, 1))
     assert node.read_reg(REG_SCAN_CTRL)[0] == config & ~1
-    assert node.phase == sm.EXIT
-    # an enable while the exit runs is refused
+    assert node.phase == sm.LEAVE
+    # an enable while the entry is left is refused
     assert node.write_reg(REG_SCAN_CTRL, config)
 
 
@@ -166,12 +183,36 @@ def test_abort_disables_scan_host_and_apply_copies():
     node.phase = sm.IDLE
     assert not node.write_reg(REG_SCAN_CTRL, scan_ctrl_word(1, MODE_UNLOAD, 2, 4, 0))
     assert not node.write_reg(REG_COMMAND, sm.CMD_ABORT)
-    assert not node.scan_enabled and node.phase == sm.EXIT
+    assert not node.scan_enabled and node.phase == sm.LEAVE
     node.settle()
     assert not node.write_reg(REG_REPAIR_ROWS0, 0x8005)
     assert node.active_rows[0] == 0
     assert not node.write_reg(REG_COMMAND, sm.CMD_APPLY)
     assert node.active_rows[0] == 0x8005 and node.phase == sm.APPLY
+
+
+def test_stop_in_entry_leaves_without_core():
+    network, params = chain(16, 8)
+    node = network.node(5)
+    node.reset_core_on_exit = True
+    node.core.rows = [0x5A] * node.core.length
+    rows = list(node.core.rows)
+    config = scan_ctrl_word(1, MODE_UNLOAD, 2, 4, 0)
+    send(network, write_packet(params, 5, REG_SCAN_CTRL, config))
+    assert node.phase == sm.ENTRY
+    send(network, write_packet(params, 5, REG_SCAN_CTRL, config & ~1))
+    assert node.phase == sm.LEAVE and not node.scan_enabled
+    # the core is neither taken nor reset, and the node stays busy until the ports settle
+    node.entry_done(network.edge)
+    assert node.phase == sm.LEAVE and node.core.rows == rows
+    status = node.read_reg(REG_STATUS)[0]
+    assert status & sm.STATUS_BUSY and not status & sm.STATUS_SCAN_READY
+    output = send(network, write_packet(params, 5, REG_SCAN_CTRL, config))
+    assert status_of(output) == sm.STATUS_TAKEN | sm.STATUS_REFUSED
+    node.settle()
+    assert node.phase == sm.IDLE
+    output = send(network, write_packet(params, 5, REG_SCAN_CTRL, config))
+    assert status_of(output) == sm.STATUS_TAKEN and node.phase == sm.ENTRY
 
 
 def test_repair_and_march_rules():

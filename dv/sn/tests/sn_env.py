@@ -122,7 +122,9 @@ class Responder:
     """Answers a four-phase request after a delay in cycles of its clock.
 
     The harness also holds the core in reset with core_reset_ack, so one
-    responder serves both.
+    responder serves both. With a lag, each change of the acknowledge
+    reaches the port that many cycles after the responder makes it, as from
+    a core that raised it just before it saw the request fall.
     """
 
     def __init__(self, clock, req, ack, index, rise_delay=3, fall_delay=3):
@@ -132,6 +134,8 @@ class Responder:
         self.index = index
         self.rise_delay = rise_delay
         self.fall_delay = fall_delay
+        self.lag = 0
+        self.line = deque()
         self.auto = True
         self.value = 0
         self.count = 0
@@ -139,23 +143,33 @@ class Responder:
         self._task = cocotb.start_soon(self._run())
 
     def set_ack(self, value):
+        """Sets the acknowledge at the port at once, past any lag."""
         self.value = value
+        self.line = deque([value] * (self.lag + 1))
         self.ack.set(self.index, 1, value)
+
+    def _decide(self):
+        if not self.auto:
+            self.count = 0
+            return
+        target = field_of(self.req, self.index, 1)
+        if target == self.value:
+            self.count = 0
+            return
+        self.count += 1
+        if self.count > (self.rise_delay if target else self.fall_delay):
+            self.value = target
+            self.count = 0
 
     async def _run(self):
         while True:
             await RisingEdge(self.clock)
-            if not self.auto:
-                self.count = 0
-                continue
-            target = field_of(self.req, self.index, 1)
-            if target == self.value:
-                self.count = 0
-                continue
-            self.count += 1
-            if self.count > (self.rise_delay if target else self.fall_delay):
-                self.set_ack(target)
-                self.count = 0
+            self._decide()
+            self.line.append(self.value)
+            while len(self.line) > self.lag + 1:
+                self.line.popleft()
+            if self.line[0] != self.ack.get(self.index, 1):
+                self.ack.set(self.index, 1, self.line[0])
 
 
 @dataclass
@@ -498,6 +512,12 @@ class SnNetwork:
             return
         if node.phase == sm.ENTRY and ports.scan_mode[-1] and not ports.scan_mode[-2]:
             node.entry_done(ports.edges[-1] + sm.READY_AFTER_SCAN_MODE)
+        if node.phase == sm.LEAVE and ports.scan_mode[-1] and not ports.scan_mode[-2]:
+            # a stop that commits at edge G comes after the acknowledge was seen
+            if ports.edges[-1] != node.phase_edge:
+                self._fail(f"node {self.node_ids[index]} edge {ports.edges[-1]}: scan_mode rose after a stop"
+                           f" in the entry", index)
+            node.phase = sm.EXIT
         if node.phase in sm.TRANSIENT and not node.busy_may_fall:
             # BUSY can fall only once both requests are down again
             begin = max(0, ports.at(node.phase_edge) - 1)
@@ -676,7 +696,7 @@ class SnNetwork:
             elif node.phase == sm.SCAN and node.ready_edge is not None and node.ready_edge >= node.now:
                 # the model learnt the entry's end from scan_mode; let SCAN_READY rise
                 pass
-            elif node.phase in (sm.RELEASE, sm.EXIT, sm.APPLY):
+            elif node.phase in (sm.RELEASE, sm.LEAVE, sm.EXIT, sm.APPLY):
                 if self._quiet(index):
                     node.settle()
                     return
