@@ -5,26 +5,26 @@
 module mlb_ls_occ_chk
   import mlb_ls_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS   = 8,
-    parameter int unsigned CHAIN_LENGTH = 512,
-    parameter int unsigned SE_SETTLE    = 4
+  parameter int unsigned NUM_CHAINS   = 8,
+  parameter int unsigned CHAIN_LENGTH = 512,
+  parameter int unsigned SE_SETTLE    = 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // run enables and clock gate enables
-    input logic run,
-    input logic checker_run,
-    input logic main_enable,
-    input logic checker_enable,
+  // run enables and clock gate enables
+  input logic run,
+  input logic checker_run,
+  input logic main_enable,
+  input logic checker_enable,
 
-    // shift interface
-    input logic start,
-    input logic scan_en,
-    input logic capture,
-    input logic pulse,
-    input logic last,
-    input logic done
+  // shift interface
+  input logic start,
+  input logic scan_en,
+  input logic capture,
+  input logic pulse,
+  input logic last,
+  input logic done
 );
 
   // ==========================================================================
@@ -148,20 +148,20 @@ module mlb_ls_occ_chk
 endmodule
 
 bind mlb_ls_occ mlb_ls_occ_chk #(
-    .NUM_CHAINS  (NUM_CHAINS),
-    .CHAIN_LENGTH(CHAIN_LENGTH),
-    .SE_SETTLE   (SE_SETTLE)
+  .NUM_CHAINS  (NUM_CHAINS),
+  .CHAIN_LENGTH(CHAIN_LENGTH),
+  .SE_SETTLE   (SE_SETTLE)
 ) u_mlb_ls_occ_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (line.run),
-    .checker_run   (line.checker_run),
-    .main_enable   (main_enable),
-    .checker_enable(checker_enable),
-    .start         (shift.start),
-    .scan_en       (shift.scan_en),
-    .capture       (shift.capture),
-    .pulse         (shift.pulse),
-    .last          (shift.last),
-    .done          (shift.done)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .run           (line.run),
+  .checker_run   (line.checker_run),
+  .main_enable   (main_enable),
+  .checker_enable(checker_enable),
+  .start         (shift.start),
+  .scan_en       (shift.scan_en),
+  .capture       (shift.capture),
+  .pulse         (shift.pulse),
+  .last          (shift.last),
+  .done          (shift.done)
 );

@@ -5,52 +5,52 @@
 module mlb_ls_seq_chk
   import mlb_ls_pkg::*;
 #(
-    parameter int unsigned DELAY      = 2,
-    parameter int unsigned NUM_CHAINS = 8
+  parameter int unsigned DELAY      = 2,
+  parameter int unsigned NUM_CHAINS = 8
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // sequencer state
-    input ls_state_e    state,
-    input fatal_cause_e cause,
+  // sequencer state
+  input ls_state_e    state,
+  input fatal_cause_e cause,
 
-    // core and SoC handshakes
-    input logic run,
-    input logic core_rst_n,
-    input logic checker_rst_n,
-    input logic quiesce_req,
-    input logic main_quiesce_ack,
-    input logic pair_stopped,
-    input logic recovery_req,
-    input logic recovery_ack,
-    input logic fault_event,
-    input logic alarm_p,
-    input logic alarm_n,
+  // core and SoC handshakes
+  input logic run,
+  input logic core_rst_n,
+  input logic checker_rst_n,
+  input logic quiesce_req,
+  input logic main_quiesce_ack,
+  input logic pair_stopped,
+  input logic recovery_req,
+  input logic recovery_ack,
+  input logic fault_event,
+  input logic alarm_p,
+  input logic alarm_n,
 
-    // compare unit
-    input logic compare_on,
-    input logic isolate,
-    input logic safe_load,
-    input logic mismatch,
-    input logic selftest_start,
-    input logic selftest_busy,
+  // compare unit
+  input logic compare_on,
+  input logic isolate,
+  input logic safe_load,
+  input logic mismatch,
+  input logic selftest_start,
+  input logic selftest_busy,
 
-    // shift unit and store
-    input logic shift_start,
-    input logic shift_done,
-    input logic shift_commit,
-    input logic state_diff,
-    input logic crc_ok,
-    input logic bank_valid,
+  // shift unit and store
+  input logic shift_start,
+  input logic shift_done,
+  input logic shift_commit,
+  input logic state_diff,
+  input logic crc_ok,
+  input logic bank_valid,
 
-    // register file
-    input logic [    LIMIT_WIDTH-1:0] rollback_limit,
-    input logic [  TIMEOUT_WIDTH-1:0] quiesce_timeout,
-    input logic [  TIMEOUT_WIDTH-1:0] recovery_timeout,
-    input logic                       cmd_selftest,
-    input logic [ROLLBACKS_WIDTH-1:0] rollbacks,
-    input logic                       ev_ckpt_late
+  // register file
+  input logic [    LIMIT_WIDTH-1:0] rollback_limit,
+  input logic [  TIMEOUT_WIDTH-1:0] quiesce_timeout,
+  input logic [  TIMEOUT_WIDTH-1:0] recovery_timeout,
+  input logic                       cmd_selftest,
+  input logic [ROLLBACKS_WIDTH-1:0] rollbacks,
+  input logic                       ev_ckpt_late
 );
 
   // ==========================================================================
@@ -341,40 +341,40 @@ module mlb_ls_seq_chk
 endmodule
 
 bind mlb_ls_seq mlb_ls_seq_chk #(
-    .DELAY     (DELAY),
-    .NUM_CHAINS(NUM_CHAINS)
+  .DELAY     (DELAY),
+  .NUM_CHAINS(NUM_CHAINS)
 ) u_mlb_ls_seq_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .state           (state),
-    .cause           (cause),
-    .run             (line.run),
-    .core_rst_n      (line.core_rst_n),
-    .checker_rst_n   (line.checker_rst_n),
-    .quiesce_req     (line.quiesce_req),
-    .main_quiesce_ack(main_quiesce_ack),
-    .pair_stopped    (line.pair_stopped),
-    .recovery_req    (recovery_req),
-    .recovery_ack    (recovery_ack),
-    .fault_event     (fault_event),
-    .alarm_p         (alarm_p),
-    .alarm_n         (alarm_n),
-    .compare_on      (cmp.compare_on),
-    .isolate         (cmp.isolate),
-    .safe_load       (cmp.safe_load),
-    .mismatch        (cmp.mismatch),
-    .selftest_start  (cmp.selftest_start),
-    .selftest_busy   (cmp.selftest_busy),
-    .shift_start     (shift.start),
-    .shift_done      (shift.done),
-    .shift_commit    (shift.commit),
-    .state_diff      (shift.state_diff),
-    .crc_ok          (shift.crc_ok),
-    .bank_valid      (shift.bank_valid),
-    .rollback_limit  (regs.rollback_limit),
-    .quiesce_timeout (regs.quiesce_timeout),
-    .recovery_timeout(regs.recovery_timeout),
-    .cmd_selftest    (regs.cmd_selftest),
-    .rollbacks       (regs.rollbacks),
-    .ev_ckpt_late    (regs.ev_ckpt_late)
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .state           (state),
+  .cause           (cause),
+  .run             (line.run),
+  .core_rst_n      (line.core_rst_n),
+  .checker_rst_n   (line.checker_rst_n),
+  .quiesce_req     (line.quiesce_req),
+  .main_quiesce_ack(main_quiesce_ack),
+  .pair_stopped    (line.pair_stopped),
+  .recovery_req    (recovery_req),
+  .recovery_ack    (recovery_ack),
+  .fault_event     (fault_event),
+  .alarm_p         (alarm_p),
+  .alarm_n         (alarm_n),
+  .compare_on      (cmp.compare_on),
+  .isolate         (cmp.isolate),
+  .safe_load       (cmp.safe_load),
+  .mismatch        (cmp.mismatch),
+  .selftest_start  (cmp.selftest_start),
+  .selftest_busy   (cmp.selftest_busy),
+  .shift_start     (shift.start),
+  .shift_done      (shift.done),
+  .shift_commit    (shift.commit),
+  .state_diff      (shift.state_diff),
+  .crc_ok          (shift.crc_ok),
+  .bank_valid      (shift.bank_valid),
+  .rollback_limit  (regs.rollback_limit),
+  .quiesce_timeout (regs.quiesce_timeout),
+  .recovery_timeout(regs.recovery_timeout),
+  .cmd_selftest    (regs.cmd_selftest),
+  .rollbacks       (regs.rollbacks),
+  .ev_ckpt_late    (regs.ev_ckpt_late)
 );

@@ -3,29 +3,29 @@
 // ============================================================================
 
 module mlb_ls_stagger_chk #(
-    parameter int unsigned NUM_INPUTS  = 64,
-    parameter int unsigned NUM_OUTPUTS = 64,
-    parameter int unsigned DELAY       = 2
+  parameter int unsigned NUM_INPUTS  = 64,
+  parameter int unsigned NUM_OUTPUTS = 64,
+  parameter int unsigned DELAY       = 2
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // main side
-    input logic [ NUM_INPUTS-1:0] soc_in,
-    input logic [NUM_OUTPUTS-1:0] main_out,
-    input logic                   main_quiesce_ack,
-    input logic                   run,
-    input logic                   core_rst_n,
-    input logic                   quiesce_req,
+  // main side
+  input logic [ NUM_INPUTS-1:0] soc_in,
+  input logic [NUM_OUTPUTS-1:0] main_out,
+  input logic                   main_quiesce_ack,
+  input logic                   run,
+  input logic                   core_rst_n,
+  input logic                   quiesce_req,
 
-    // checker side and the delayed main outputs
-    input logic [ NUM_INPUTS-1:0] checker_in,
-    input logic                   checker_run,
-    input logic                   checker_rst_n,
-    input logic                   checker_quiesce_req,
-    input logic                   pair_stopped,
-    input logic [NUM_OUTPUTS-1:0] delayed_out,
-    input logic                   delayed_ack
+  // checker side and the delayed main outputs
+  input logic [ NUM_INPUTS-1:0] checker_in,
+  input logic                   checker_run,
+  input logic                   checker_rst_n,
+  input logic                   checker_quiesce_req,
+  input logic                   pair_stopped,
+  input logic [NUM_OUTPUTS-1:0] delayed_out,
+  input logic                   delayed_ack
 );
 
   localparam int unsigned FILL_WIDTH = $clog2(DELAY + 1);
@@ -108,23 +108,23 @@ module mlb_ls_stagger_chk #(
 endmodule
 
 bind mlb_ls_stagger mlb_ls_stagger_chk #(
-    .NUM_INPUTS (NUM_INPUTS),
-    .NUM_OUTPUTS(NUM_OUTPUTS),
-    .DELAY      (DELAY)
+  .NUM_INPUTS (NUM_INPUTS),
+  .NUM_OUTPUTS(NUM_OUTPUTS),
+  .DELAY      (DELAY)
 ) u_mlb_ls_stagger_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .soc_in             (soc_in),
-    .main_out           (main_out),
-    .main_quiesce_ack   (main_quiesce_ack),
-    .run                (line.run),
-    .core_rst_n         (line.core_rst_n),
-    .quiesce_req        (line.quiesce_req),
-    .checker_in         (checker_in),
-    .checker_run        (line.checker_run),
-    .checker_rst_n      (line.checker_rst_n),
-    .checker_quiesce_req(line.checker_quiesce_req),
-    .pair_stopped       (line.pair_stopped),
-    .delayed_out        (outs.main_out),
-    .delayed_ack        (outs.main_ack)
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .soc_in             (soc_in),
+  .main_out           (main_out),
+  .main_quiesce_ack   (main_quiesce_ack),
+  .run                (line.run),
+  .core_rst_n         (line.core_rst_n),
+  .quiesce_req        (line.quiesce_req),
+  .checker_in         (checker_in),
+  .checker_run        (line.checker_run),
+  .checker_rst_n      (line.checker_rst_n),
+  .checker_quiesce_req(line.checker_quiesce_req),
+  .pair_stopped       (line.pair_stopped),
+  .delayed_out        (outs.main_out),
+  .delayed_ack        (outs.main_ack)
 );
