@@ -56,15 +56,15 @@ module mlb_ls_seq_chk
   // ==========================================================================
   // Arming
   // ==========================================================================
-  // The checker arms after two reset edges in a row, from declared zeros,
+  // The checker arms after three reset edges in a row, from declared zeros,
   // because simulation may start every flop from a random value.
-  logic reset_held = 1'b0;
-  logic armed = 1'b0;
-  logic checking;
+  logic [1:0] reset_held = '0;
+  logic       armed = 1'b0;
+  logic       checking;
 
   always_ff @(posedge clk) begin
-    reset_held <= !rst_n;
-    if (!rst_n && reset_held) begin
+    reset_held <= {reset_held[0], !rst_n};
+    if (!rst_n && (&reset_held)) begin
       armed <= 1'b1;
     end
   end

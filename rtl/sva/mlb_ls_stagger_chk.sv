@@ -35,17 +35,17 @@ module mlb_ls_stagger_chk #(
   // Arming
   // ==========================================================================
   // The line has no reset and advances in reset, so the checks start DELAY
-  // edges after two reset edges in a row, from declared zeros, because
+  // edges after three reset edges in a row, from declared zeros, because
   // simulation may start every flop from a random value.
-  logic                  reset_held = 1'b0;
+  logic [           1:0] reset_held = '0;
   logic [FILL_WIDTH-1:0] armed = '0;
   logic                  checking;
 
   always_ff @(posedge clk) begin
-    reset_held <= !rst_n;
+    reset_held <= {reset_held[0], !rst_n};
     if (armed != '0 && armed != FILLED) begin
       armed <= armed + 1'b1;
-    end else if (armed == '0 && !rst_n && reset_held) begin
+    end else if (armed == '0 && !rst_n && (&reset_held)) begin
       armed <= FILL_WIDTH'(1);
     end
   end

@@ -38,14 +38,14 @@ module mlb_ls_store_chk
   // ==========================================================================
   // Arming
   // ==========================================================================
-  // The checker arms after two reset edges in a row, from declared zeros.
-  logic reset_held = 1'b0;
-  logic armed = 1'b0;
-  logic checking;
+  // The checker arms after three reset edges in a row, from declared zeros.
+  logic [1:0] reset_held = '0;
+  logic       armed = 1'b0;
+  logic       checking;
 
   always_ff @(posedge clk) begin
-    reset_held <= !rst_n;
-    if (!rst_n && reset_held) begin
+    reset_held <= {reset_held[0], !rst_n};
+    if (!rst_n && (&reset_held)) begin
       armed <= 1'b1;
     end
   end
