@@ -1,0 +1,7 @@
+// ============================================================================
+// mlb_ls_tb.vlt : Verilator settings of the lockstep testbench
+// ============================================================================
+`verilator_config
+
+// the self-test fault case holds the compare vector through VPI
+forceable -module "mlb_ls_cmp" -var "group_diff"
