@@ -576,13 +576,15 @@ MISMATCH_COUNT    15:0     mismatch events and state differences, saturating
 ================  =======  =====================================================
 
 The reset value of STATUS is 0 in every field. With NC = 0, CKPT_INTERVAL
-reads zero and ignores writes, and STATUS.BANK_VALID stays low.
+reads zero and ignores writes, which are refused only in the states of the
+register map, and STATUS.BANK_VALID stays low.
 STATUS.ROLLBACKS saturates at 15. FIRST_MISMATCH loads only while it is
 zero, so it keeps the first vector until software clears it. A write that
 clears FIRST_MISMATCH in the cycle of a mismatch event clears first, and
-the register then loads the group register. During a self-test the bit of
-the flipped group can be set in FIRST_MISMATCH together with the real one.
-irq is high while any EVENTS bit is set whose IRQ_ENABLE bit is set.
+the register then loads the group register. During a self-test
+FIRST_MISMATCH also holds the flipped group's bit when that flip shows in
+the group register in the cycle of the mismatch event. irq is high while
+any EVENTS bit is set whose IRQ_ENABLE bit is set.
 
 Access rules
 ------------
@@ -640,8 +642,9 @@ second rising clk edge at which rst_n is sampled low until the second
 rising edge at which it is sampled high. Let R be the first cycle after
 the reset. rst_n has the same effect in every state, including FATAL and
 the middle of a checkpoint or rollback. pready and irq are low in every
-cycle in reset. The other outputs keep their values in the first cycle in reset and
-show the values below from the second:
+cycle in reset. The other outputs still follow normal operation in the first cycle
+in reset, because the reset reaches their flops at the end of that cycle,
+and show the values below from the second:
 
 * main_rst_n is low and the main core's run enable is high, so the main
   core is reset with its clock running. The checker's reset and run enable
@@ -658,7 +661,8 @@ completes against the reset values. main_rst_n is high and ISOLATE low
 from R + 1, and checker_rst_n follows in R + 1 + D. COMPARE_ON is low
 until checker_rst_n is high, so a SELFTEST or INJECT command in cycle R
 is refused (L5 in the review table). rst_n must be low for at least 8 clk
-cycles.
+cycles. Before the first reset has passed the two flops the outputs are
+undefined.
 
 Integration
 ===========
