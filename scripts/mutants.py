@@ -4,7 +4,6 @@
 # =============================================================================
 
 import argparse
-import concurrent.futures
 import difflib
 import os
 import re
@@ -18,7 +17,6 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 
 COPIED = ("rtl", "dv", "scripts", "sw")
-MAX_JOBS = 2
 TIMEOUT_SECONDS = 600
 EQUIV_TIMEOUT_SECONDS = 1800
 
@@ -26,136 +24,27 @@ COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "run
 TABLE_NOTE = ("# Deliberate test bugs. Each row is planted only in a copy under {work}, "
               "never in the product RTL.")
 
-# =============================================================================
-# Units
-# =============================================================================
-
-LBIST_UNITS = {
-    "mlb_wsp":  ("rtl/mlb_wsp.sv",),
-    "mlb_wbr":  ("rtl/mlb_wbr.sv", "rtl/mlb_wbr_cell.sv"),
-    "mlb_prpg": ("rtl/mlb_prpg.sv",),
-    "mlb_cmp":  ("rtl/mlb_cmp.sv",),
-    "mlb_occ":  ("rtl/mlb_occ.sv",),
-    "mlb_seq":  ("rtl/mlb_seq.sv", "rtl/mlb_sig_ring.sv"),
-    "mlb_regs": ("rtl/mlb_regs.sv", "rtl/mlb_regs_racc.sv"),
-    "mlb_edt":  ("rtl/mlb_edt.sv",),
-}
-
-# runner and build a new row starts with, its test is named by hand
-LBIST_BENCH = {
-    "mlb_wsp":  ("dv/unit/wsp/run_wsp.py", "par"),
-    "mlb_wbr":  ("dv/unit/wsp/run_wsp.py", "par"),
-    "mlb_prpg": ("dv/tests/run_tests.py", "default"),
-    "mlb_cmp":  ("dv/tests/run_tests.py", "default"),
-    "mlb_occ":  ("dv/unit/seq/run_seq.py", "default"),
-    "mlb_seq":  ("dv/unit/seq/run_seq.py", "default"),
-    "mlb_regs": ("dv/unit/regs/run_regs.py", "default"),
-    "mlb_edt":  ("dv/tests/run_tests.py", "default"),
-}
+sys.path.insert(0, str(ROOT / "scripts"))
+import block  # noqa: E402
+import jobs  # noqa: E402
 
 # =============================================================================
-# Line classes
+# Block tables
 # =============================================================================
 # A logic line is control when it is a branch condition or a case selector,
-# holds a ?: select, or assigns anything outside DATA_SIGNALS (FSM state,
-# counters, flags, enables, strobes, handshakes). It is data when it assigns
-# one of the value-carrying signals below (patterns, signatures, masks, seeds,
-# register contents, read data, shift data).
-
-LBIST_DATA_SIGNALS = {
-    "rtl/mlb_wsp.sv": {"wir", "racc_status", "racc_shift", "racc.write", "racc.addr", "racc.wdata", "wso",
-                       "wby", "wrap.wbr_si"},
-    "rtl/mlb_wbr.sv": {"cell_cfi", "cell_si", "serial_in", "cell_forced_value", "core_func_in", "soc_func_out",
-                       "wrap.wbr_so", "wpo"},
-    "rtl/mlb_wbr_cell.sv": {"so", "update_q", "cfo"},
-    "rtl/mlb_prpg.sv": {"injected", "advanced", "state_next", "state", "scan_in", "shifted", "first", "second",
-                        "wrap.run_bits", "code", "and_first", "and_second", "or_first"},
-    "rtl/mlb_cmp.sv": {"mask", "unmasked", "observed", "lines", "dp.lines", "misr_next", "misr", "dp.misr"},
-    "rtl/mlb_occ.sv": set(),
-    "rtl/mlb_seq.sv": {"check_code", "code", "reference", "ring_tail", "fail_map", "first_fail", "fail_index",
-                       "ring_head", "regs.ring_head", "regs.code", "regs.fail_map", "regs.first_fail"},
-    "rtl/mlb_sig_ring.sv": {"words", "head"},
-    "rtl/mlb_regs.sv": {"access_wdata", "read_data", "read_word", "prdata", "seed", "chain_length",
-                        "window_count", "window_patterns", "settle", "weight", "mask_low", "mask_high",
-                        "expected", "irq_enable", "irq_enable_next", "ctrl_reload", "ctrl_mode", "dp.mask_next",
-                        "regs.ring_wdata", "regs.chain_length", "regs.window_count", "regs.window_patterns",
-                        "regs.settle", "regs.reload", "regs.mode", "regs.expected", "dp.seed", "dp.weight"},
-    "rtl/mlb_regs_racc.sv": {"racc.rdata", "racc.error"},
-    "rtl/mlb_edt.sv": set(),
-}
-
-# =============================================================================
-# Scan network node
-# =============================================================================
-
-SN_UNITS = {
-    "mlb_sn_bridge":    ("rtl/mlb_sn_bridge.sv",),
-    "mlb_sn_link":      ("rtl/mlb_sn_link.sv",),
-    "mlb_sn_regs":      ("rtl/mlb_sn_regs.sv",),
-    "mlb_sn_scan":      ("rtl/mlb_sn_scan.sv",),
-    "mlb_sn_occ":       ("rtl/mlb_sn_occ.sv",),
-    "mlb_mbist_seq":    ("rtl/mlb_mbist_seq.sv",),
-    "mlb_mbist_collar": ("rtl/mlb_mbist_collar.sv",),
-    "mlb_mbist_bira":   ("rtl/mlb_mbist_bira.sv",),
-    "mlb_mbist_repair": ("rtl/mlb_mbist_repair.sv",),
-}
-
-SN_BENCH = {
-    "mlb_sn_bridge":    ("dv/sn/unit/bridge/run_bridge.py", "w16"),
-    "mlb_sn_link":      ("dv/sn/tests/run_sn_tests.py", "default"),
-    "mlb_sn_regs":      ("dv/sn/tests/run_sn_tests.py", "default"),
-    "mlb_sn_scan":      ("dv/sn/tests/run_sn_tests.py", "default"),
-    "mlb_sn_occ":       ("dv/sn/tests/run_sn_tests.py", "default"),
-    "mlb_mbist_seq":    ("dv/sn/unit/mbist/run_mbist.py", "lat1"),
-    "mlb_mbist_collar": ("dv/sn/unit/mbist/run_mbist.py", "lat1"),
-    "mlb_mbist_bira":   ("dv/sn/unit/bira/run_bira.py", "default"),
-    "mlb_mbist_repair": ("dv/sn/unit/bira/run_bira.py", "default"),
-}
-
-SN_DATA_SIGNALS = {
-    "rtl/mlb_sn_bridge.sv": {"memory", "out_entry", "bus.data"},
-    "rtl/mlb_sn_link.sv": {"addr", "data", "ctl.addr", "ctl.wdata", "scan.word", "held_word", "read_word",
-                           "out_word", "sn_out_data"},
-    "rtl/mlb_sn_regs.sv": {"read_word", "read_data", "ctl.rdata", "operations", "write_mode", "write_settle",
-                           "write_words", "write_offset", "scan_mode_bit", "settle", "packet_words",
-                           "slice_offset", "select", "background", "repair_enable", "elements", "march",
-                           "cfg.mode", "cfg.settle", "cfg.slice_offset", "ctl.packet_words", "mbist.select",
-                           "mbist.background", "mbist.repair_en", "mbist.march", "repair.index",
-                           "repair.wdata"},
-    "rtl/mlb_sn_scan.sv": {"result", "rotate_in", "word_rotated", "scan_in_next", "expect_next", "fail_next",
-                           "scan_in_slice", "fail_slice", "core_scan_in", "held", "tails", "tails_held",
-                           "tails_slots", "tails_joined", "bits_next", "unload_bits", "link.unload_bits",
-                           "first_fail", "fail_channels", "cfg.first_fail", "cfg.fail_channels"},
-    "rtl/mlb_sn_occ.sv": set(),
-    "rtl/mlb_mbist_seq.sv": {"odd_bits", "element_word", "flip", "flip_pipe", "column_bits", "mem.addr",
-                             "mem.wdata", "mem.expected", "record_bits", "record_addr", "ra.fail_addr",
-                             "ra.fail_bits", "first_mem", "first_addr", "first_bits", "mbist.first_mem",
-                             "mbist.first_addr", "mbist.first_bits"},
-    "rtl/mlb_mbist_collar.sv": {"func_rdata", "mem_addr", "mem_wdata", "read_data", "fail_bits"},
-    "rtl/mlb_mbist_bira.sv": {"low", "high", "rest", "bits_low", "bits_high", "record_addr", "record_low",
-                              "record_high", "operand_addr", "operand_col", "entry_addr", "entry_col",
-                              "list_addr", "list_col", "addr_q", "col_q", "index_q", "row_addr", "col_index",
-                              "sorted_row_addr", "sorted_col_index", "best_row_addr", "best_col_index",
-                              "ra.row_addr", "ra.col_index"},
-    "rtl/mlb_mbist_repair.sv": {"staging", "active", "alloc_image", "write_image", "fill_image", "shifted",
-                                "read_parts", "rows_read", "cols_read", "rows_q", "cols_q", "active_q",
-                                "stage", "regs.rdata", "repair_so", "row_addr", "col_idx"},
-}
-
-BLOCKS = {
-    "lbist": ("mutants.tsv", "mutants", LBIST_UNITS, LBIST_BENCH, LBIST_DATA_SIGNALS),
-    "sn":    ("sn_mutants.tsv", "mutants_sn", SN_UNITS, SN_BENCH, SN_DATA_SIGNALS),
-}
-
+# holds a ?: select, or assigns anything outside the data signals of its file
+# (FSM state, counters, flags, enables, strobes, handshakes). It is data when
+# it assigns one of the value-carrying signals listed in the block's data file.
 
 def select_block(name):
     global TABLE, WORK, UNITS, DEFAULT_BENCH, DATA_SIGNALS
-    table, work, UNITS, DEFAULT_BENCH, DATA_SIGNALS = BLOCKS[name]
-    TABLE = ROOT / "dv" / "mutants" / table
-    WORK = ROOT / "build" / work
+    data = block.get(block.load(name), "mutants")
+    TABLE = ROOT / data["table"]
+    WORK = ROOT / data["work"]
+    UNITS = {unit: tuple(entry["files"]) for unit, entry in data["units"].items()}
+    DEFAULT_BENCH = {unit: (entry["runner"], entry["config"]) for unit, entry in data["units"].items()}
+    DATA_SIGNALS = {path: set(names) for path, names in data["data_signals"].items()}
 
-
-select_block("lbist")
 
 SKIPPED_START = re.compile(
     r"^(module|endmodule|import|parameter|localparam|typedef|input|output|inout|logic|wire|reg|bit|int|"
@@ -207,7 +96,7 @@ def logic_lines(path):
             skip_until = lambda t: t == ");"
             continue
         if text.startswith("typedef"):
-            if not ("}" in text and text.endswith(";")):
+            if not (text.endswith(";") and text.count("{") == text.count("}")):
                 skip_until = lambda t: t.startswith("}") and t.endswith(";")
             continue
         if text.startswith(("localparam", "parameter", "logic", "wire")) and not text.endswith(";"):
@@ -304,7 +193,8 @@ def drop_term(code):
 def swap_arms(code):
     arm = r"[\w.']+(?:\[[^\]]*\])*"
     results = []
-    for m in re.finditer(r"\?\s*(" + arm + r")\s*:\s*(" + arm + r")", code):
+    # an arm followed by an argument list or an index is not swapped alone
+    for m in re.finditer(r"\?\s*(" + arm + r")\s*:\s*(" + arm + r")(?![\w.'\[])(?!\s*\()", code):
         first, second = m.group(1), m.group(2)
         results.append(code[:m.start()] + f"? {second} : {first}" + code[m.end():])
     return results
@@ -494,17 +384,21 @@ def replace(args):
     next_id = max(int(row["id"]) for row in rows) + 1
     new_rows = []
     for old in gone:
-        pool = [(path, number, raw) for path in UNITS[old["unit"]]
-                for number, raw, line_class in logic_lines(path)
-                if line_class == old["class"] and mutations(raw) and (path, normal(raw)) not in used]
+        def pool_of(units):
+            return [(unit, path, number, raw) for unit in units for path in UNITS[unit]
+                    for number, raw, line_class in logic_lines(path)
+                    if line_class == old["class"] and mutations(raw) and (path, normal(raw)) not in used]
+
+        # a unit with no line of the class left gives way to the block's other units
+        pool = pool_of([old["unit"]]) or pool_of(sorted(UNITS))
         if not pool:
-            raise SystemExit(f"no {old['class']} line left in {old['unit']} to replace row {old['id']}")
-        path, number, raw = shuf(pool, 1)[0]
+            raise SystemExit(f"no {old['class']} line left to replace row {old['id']}")
+        unit, path, number, raw = shuf(pool, 1)[0]
         found = mutations(raw)
         operator = shuf([name for name, _ in OPERATORS if name in found], 1)[0]
-        runner, build = DEFAULT_BENCH[old["unit"]]
+        runner, build = DEFAULT_BENCH[unit]
         new_rows.append({
-            "id": next_id, "unit": old["unit"], "file": path, "line": number, "class": old["class"],
+            "id": next_id, "unit": unit, "file": path, "line": number, "class": old["class"],
             "operator": operator, "old": raw.strip(), "new": shuf(found[operator], 1)[0].strip(),
             "runner": runner, "build": build, "test": "-", "state": "active",
         })
@@ -555,9 +449,9 @@ def current_line(row, lines):
         return index
     matcher = difflib.SequenceMatcher(None, [normal(line) for line in drawn], [normal(line) for line in lines],
                                       autojunk=False)
-    for block in matcher.get_matching_blocks():
-        if block.a <= index < block.a + block.size:
-            return block.b + index - block.a
+    for matched in matcher.get_matching_blocks():
+        if matched.a <= index < matched.a + matched.size:
+            return matched.b + index - matched.a
     return None
 
 
@@ -580,15 +474,10 @@ def test_command(runner, build, tests, tree):
     env = dict(os.environ)
     env["PATH"] = str(Path(sys.executable).parent) + os.pathsep + env.get("PATH", "")
     env["TMPDIR"] = "/tmp"
-    script = str(tree / runner)
-    if Path(runner).name in ("run_tests.py", "run_sn_tests.py"):
-        command = [sys.executable, script, "--config", build]
-        for test in tests:
-            command += ["--test", test]
-        return command, env
-    env["TESTCASE"] = ",".join(tests)
-    env["COCOTB_TEST_FILTER"] = r"(^|\.)(" + "|".join(re.escape(test) for test in tests) + ")$"
-    return [sys.executable, script, build], env
+    command = [sys.executable, str(tree / runner), "--config", build]
+    for test in tests:
+        command += ["--test", test]
+    return command, env
 
 
 def test_verdict(tree, test):
@@ -612,14 +501,18 @@ def test_verdict(tree, test):
 
 
 def run_tests(runner, build, tests, tree):
-    """Runs tests in a prepared copy and names the outcome of each."""
+    """Runs tests in a prepared copy and names the outcome of each.
+
+    A baseline runs every catching test of its bench, so it is given the time
+    of one mutant per test.
+    """
     command, env = test_command(runner, build, tests, tree)
     log = tree / "run.log"
     started = time.monotonic()
     try:
         with log.open("w") as handle:
             subprocess.run(command, cwd=tree, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                           timeout=TIMEOUT_SECONDS, start_new_session=True)
+                           timeout=TIMEOUT_SECONDS * len(tests), start_new_session=True)
     except subprocess.TimeoutExpired:
         return {test: "timeout" for test in tests}, time.monotonic() - started
     elapsed = time.monotonic() - started
@@ -681,19 +574,19 @@ def run(args):
             runnable.append(row)
 
     # every catching test must pass on the unchanged tree first
-    jobs = min(MAX_JOBS, max(1, args.jobs))
+    if args.jobs:
+        os.environ["JOBS"] = str(args.jobs)
     groups = {}
     for row in runnable:
         tests = groups.setdefault((row["runner"], row["build"]), [])
         if row["test"] not in tests:
             tests.append(row["test"])
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for runner, build, verdicts, elapsed in pool.map(run_baseline, groups.items()):
-            for test, verdict in verdicts.items():
-                baseline[runner, build, test] = verdict
-                print(f"baseline {verdict:8} {runner} {build} {test}", flush=True)
-            print(f"baseline {runner} {build} took {elapsed:.0f} s", flush=True)
+    for runner, build, verdicts, elapsed in jobs.pool_map(run_baseline, groups.items()):
+        for test, verdict in verdicts.items():
+            baseline[runner, build, test] = verdict
+            print(f"baseline {verdict:8} {runner} {build} {test}", flush=True)
+        print(f"baseline {runner} {build} took {elapsed:.0f} s", flush=True)
 
     ready = []
     for row in runnable:
@@ -702,10 +595,9 @@ def run(args):
         else:
             ready.append(row)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for identifier, outcome, elapsed in pool.map(run_mutant, ready):
-            results[identifier] = (outcome, elapsed)
-            print(f"mutant {identifier:>3} {outcome} ({elapsed:.0f} s)", flush=True)
+    for identifier, outcome, elapsed in jobs.pool_map(run_mutant, ready):
+        results[identifier] = (outcome, elapsed)
+        print(f"mutant {identifier:>3} {outcome} ({elapsed:.0f} s)", flush=True)
 
     # summary
     summary = WORK / "results.tsv"
@@ -766,7 +658,7 @@ def equiv(args):
                       + "\n[match *]\n" + unmatched + "\n[strategy sat]\nuse sat\ndepth 10\n")
     env = dict(os.environ, TMPDIR="/tmp")
     try:
-        command = ["eqy", "-f", "-j", str(MAX_JOBS), "-d", str(tree / "eqy"), str(config)]
+        command = ["eqy", "-f", "-j", str(jobs.job_count()), "-d", str(tree / "eqy"), str(config)]
         result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
                                 timeout=EQUIV_TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
@@ -788,7 +680,7 @@ def equiv(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw and run RTL mutants")
-    parser.add_argument("--block", choices=sorted(BLOCKS), default="lbist", help="block whose table is used")
+    parser.add_argument("--block", choices=block.names(), required=True, help="block whose table is used")
     commands = parser.add_subparsers(dest="command", required=True)
 
     draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
@@ -801,7 +693,7 @@ def main():
     run_parser = commands.add_parser("run", help="run every selected row against its test")
     run_parser.add_argument("--unit", help="only the rows of this unit")
     run_parser.add_argument("--id", type=int, help="only this row")
-    run_parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants run at once, at most 2")
+    run_parser.add_argument("--jobs", type=int, help="mutants run at once (default: the job slots)")
 
     equiv_parser = commands.add_parser("equiv", help="prove one row equivalent with eqy")
     equiv_parser.add_argument("--id", type=int, required=True, help="row to prove")
