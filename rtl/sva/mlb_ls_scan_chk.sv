@@ -20,8 +20,9 @@ module mlb_ls_scan_chk
   input logic done,
 
   // store
-  input logic write,
-  input logic read,
+  input logic                   write,
+  input logic                   read,
+  input logic [STORE_WIDTH-1:0] wdata,
 
   // cores
   input logic [NUM_CHAINS-1:0] main_scan_in,
@@ -134,6 +135,17 @@ module mlb_ls_scan_chk
   assert property (@(posedge clk) disable iff (!checking)
     pulse && restore |-> main_scan_in == checker_scan_in);
 
+  // ==========================================================================
+  // Pad of the last word
+  // ==========================================================================
+  // the pad is the top PAD bits of the last word
+  logic [STORE_WIDTH-1:0] pad_mask;
+  assign pad_mask = ~('1 >> pad_bits(NUM_CHAINS, CHAIN_LENGTH));
+
+  last_word_padded_with_zeros :
+  assert property (@(posedge clk) disable iff (!checking)
+    write && running && accesses == ACCESS_WIDTH'(WORDS - 1) |-> (wdata & pad_mask) == '0);
+
 endmodule
 
 bind mlb_ls_scan mlb_ls_scan_chk #(
@@ -149,6 +161,7 @@ bind mlb_ls_scan mlb_ls_scan_chk #(
   .last           (shift.last),
   .done           (shift.done),
   .write          (store.write),
+  .wdata          (store.wdata),
   .read           (store.read),
   .main_scan_in   (main_scan_in),
   .checker_scan_in(checker_scan_in)

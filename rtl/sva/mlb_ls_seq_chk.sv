@@ -38,6 +38,7 @@ module mlb_ls_seq_chk
 
   // shift unit and store
   input logic shift_start,
+  input logic shift_scan_en,
   input logic shift_done,
   input logic shift_commit,
   input logic state_diff,
@@ -338,6 +339,20 @@ module mlb_ls_seq_chk
   assert property (@(posedge clk) disable iff (!checking)
     selftest_start |-> state == ST_RUN && compare_on && !selftest_busy);
 
+  // ==========================================================================
+  // Isolation and shifting states
+  // ==========================================================================
+  isolated_through_rollback :
+  assert property (@(posedge clk) disable iff (!checking)
+    state inside {ST_RB_WAIT_LOW, ST_RB_WAIT_HIGH, ST_RB_RESTORE, ST_RB_CORE_RESET, ST_RB_RELEASE,
+                  ST_FATAL} |-> isolate);
+
+  // with the clock unit's rule that a pulse needs scan enable, no pulse
+  // comes outside these two states
+  scan_enable_only_while_shifting :
+  assert property (@(posedge clk) disable iff (!checking)
+    shift_scan_en |-> state inside {ST_CKPT_SHIFT, ST_RB_RESTORE});
+
 endmodule
 
 bind mlb_ls_seq mlb_ls_seq_chk #(
@@ -366,6 +381,7 @@ bind mlb_ls_seq mlb_ls_seq_chk #(
   .selftest_start  (cmp.selftest_start),
   .selftest_busy   (cmp.selftest_busy),
   .shift_start     (shift.start),
+  .shift_scan_en   (shift.scan_en),
   .shift_done      (shift.done),
   .shift_commit    (shift.commit),
   .state_diff      (shift.state_diff),
