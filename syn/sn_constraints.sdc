@@ -53,8 +53,8 @@ set bridge_in_min [expr 0.02 * $sn_in_period]
 set bus_inputs [get_ports {sn_in_valid sn_in_sop sn_in_data[*]}]
 set clk_inputs [get_ports {rst_n node_id[*] quiesce_ack core_reset_ack \
   core_scan_out[*] func_mem_en[*] func_mem_we[*] func_mem_addr[*] \
-  func_mem_wdata[*] mem_rdata[*] repair_shift repair_si repair_update \
-  repair_wait}]
+  func_mem_wdata[*] repair_shift repair_si repair_update repair_wait}]
+set mem_inputs [get_ports {mem_rdata[*]}]
 set clk_outputs [get_ports {sn_out_valid sn_out_sop sn_out_data[*] \
   quiesce_req core_reset_req core_scan_en core_scan_in[*] scan_mode \
   func_mem_rdata[*] mem_en[*] mem_we[*] mem_addr[*] mem_wdata[*] \
@@ -75,6 +75,18 @@ set_input_delay  -clock clk -max $clk_in_max  $clk_inputs
 set_input_delay  -clock clk -min $clk_in_min  $clk_inputs
 set_output_delay -clock clk -max $clk_out_max $clk_outputs
 set_output_delay -clock clk -min $clk_out_min $clk_outputs
+
+# -----------------------------------------------------------------------------
+# Memory read data
+# -----------------------------------------------------------------------------
+# mem_rdata is launched by a memory on clk, so both bounds are the rd_out
+# clock-to-output of the ASAP7 fakeram7 macros, 218 ps for every size, slew
+# and load. Their Liberty model has one typical corner, which the flow also
+# uses at WC and BC, so the same figure holds at both corners.
+set mem_clk_to_out 218.0
+
+set_input_delay  -clock clk -max $mem_clk_to_out $mem_inputs
+set_input_delay  -clock clk -min $mem_clk_to_out $mem_inputs
 
 # -----------------------------------------------------------------------------
 # sn_in_clk domain
