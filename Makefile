@@ -8,11 +8,22 @@ VBIN   := $(abspath $(VENV))/bin
 export TMPDIR := /tmp
 export PATH := $(VBIN):$(PATH)
 
-.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov model \
-	venv clean $(foreach block,lbist sn,test-unit-$(block) test-top-$(block))
+# Every script takes its jobs from make's slots, so JOBS bounds the whole run.
+export JOBS ?= $(shell nproc)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
 
-# blocks of the repository, each with its own builds, tests and tables
-BLOCKS ?= lbist sn
+# blocks of the repository, one data file each under dv/
+BLOCKS ?= $(basename $(notdir $(wildcard dv/*.toml)))
+
+# Keep BLOCKS off the command line that the OpenROAD flow inherits, because
+# the flow reads BLOCKS as its own list of macros to harden first.
+MAKEOVERRIDES := $(filter-out BLOCKS=%,$(MAKEOVERRIDES))
+unexport BLOCKS
+
+block_value = $(shell $(PYTHON) scripts/block.py $(1) $(2))$(if $(filter 0,$(.SHELLSTATUS)),,$(error cannot read $(2) of block $(1)))
+
+.PHONY: all lint elab test test-model test-unit test-top coverage formal mutants synth pnr faultcov model \
+	venv clean
 
 all: lint elab test
 
@@ -27,73 +38,98 @@ $(VENV)/.installed: dv/requirements.txt
 	touch $@
 
 # -----------------------------------------------------------------------------
+# Per-block targets
+# -----------------------------------------------------------------------------
+# Each runner is a target of its own, so that the runners of every block
+# share the job slots.
+define block_rules
+.PHONY: lint-$(1) elab-$(1) test-model-$(1) test-unit-$(1) test-top-$(1) coverage-$(1) formal-$(1) mutants-$(1) \
+	synth-$(1) pnr-$(1)
+
+lint-$(1):
+	bash scripts/lint.sh $(1)
+
+elab-$(1):
+	bash scripts/elab.sh $(1)
+
+test-model-$(1): venv
+	$$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib $(call block_value,$(1),test.model)
+
+test-unit-$(1): $(addprefix run/,$(call block_value,$(1),test.unit))
+
+test-top-$(1): $(addprefix run/,$(call block_value,$(1),test.top))
+
+coverage-$(1): venv
+	$$(VBIN)/python scripts/code_coverage.py $(1)
+
+formal-$(1):
+	bash dv/formal/run_formal.sh $(1)
+
+mutants-$(1): venv
+	$$(VBIN)/python scripts/mutants.py --block $(1) run
+
+synth-$(1):
+	bash scripts/synth.sh $(1)
+
+pnr-$(1): venv
+	bash scripts/pnr.sh $(1)
+	VENV=$$(VENV) bash scripts/netlist_sim.sh $(1)
+
+RUNNERS += $(call block_value,$(1),test.unit) $(call block_value,$(1),test.top)
+endef
+
+define runner_rule
+.PHONY: run/$(1)
+run/$(1): venv
+	$$(VBIN)/python $(1)
+endef
+
+$(foreach block,$(BLOCKS),$(eval $(call block_rules,$(block))))
+$(foreach runner,$(sort $(RUNNERS)),$(eval $(call runner_rule,$(runner))))
+
+# -----------------------------------------------------------------------------
 # Static checks
 # -----------------------------------------------------------------------------
-lint:
-	for block in $(BLOCKS); do bash scripts/lint.sh $$block || exit 1; done
+lint: $(addprefix lint-,$(BLOCKS))
 
-elab:
-	for block in $(BLOCKS); do bash scripts/elab.sh $$block || exit 1; done
+elab: $(addprefix elab-,$(BLOCKS))
 
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
 test: test-model test-unit test-top
 
-MODEL_DIRS_lbist := dv/model
-MODEL_DIRS_sn    := dv/sn/model
-
-test-model: venv
-	$(VBIN)/python -m pytest -q -p no:cacheprovider --import-mode=importlib \
-	  $(foreach block,$(BLOCKS),$(MODEL_DIRS_$(block)))
+test-model: $(addprefix test-model-,$(BLOCKS))
 
 test-unit: $(addprefix test-unit-,$(BLOCKS))
 
-test-unit-lbist: venv
-	$(VBIN)/python dv/unit/wsp/run_wsp.py
-	$(VBIN)/python dv/unit/seq/run_seq.py
-	$(VBIN)/python dv/unit/regs/run_regs.py
-
-test-unit-sn: venv
-	$(VBIN)/python dv/sn/unit/bridge/run_bridge.py
-	$(VBIN)/python dv/sn/unit/mbist/run_mbist.py
-	$(VBIN)/python dv/sn/unit/bira/run_bira.py
-
 test-top: $(addprefix test-top-,$(BLOCKS))
-
-test-top-lbist: venv
-	$(VBIN)/python dv/tests/run_tests.py
-
-test-top-sn: venv
-	$(VBIN)/python dv/sn/tests/run_sn_tests.py
 
 # -----------------------------------------------------------------------------
 # Code coverage
 # -----------------------------------------------------------------------------
-coverage: venv
-	for block in $(BLOCKS); do $(VBIN)/python scripts/code_coverage.py $$block || exit 1; done
+coverage: $(addprefix coverage-,$(BLOCKS))
 
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-formal:
-	for block in $(BLOCKS); do bash dv/formal/run_formal.sh $$block || exit 1; done
+formal: $(addprefix formal-,$(BLOCKS))
 
 # -----------------------------------------------------------------------------
-# Mutants, deliberate test bugs planted in copies under build/mutants
+# Mutants, deliberate test bugs planted in copies under build/
 # -----------------------------------------------------------------------------
-mutants: venv
-	for block in $(BLOCKS); do $(VBIN)/python scripts/mutants.py --block $$block run || exit 1; done
+mutants: $(addprefix mutants-,$(BLOCKS))
 
 # -----------------------------------------------------------------------------
 # Implementation
 # -----------------------------------------------------------------------------
-synth:
-	bash scripts/synth.sh lbist
-	bash scripts/synth.sh sn
+synth: $(addprefix synth-,$(BLOCKS))
 
-pnr: venv
-	for block in $(BLOCKS); do bash scripts/pnr.sh $$block && VENV=$(VENV) bash scripts/netlist_sim.sh $$block || exit 1; done
+# The layouts run one at a time, because each takes up to four cores and
+# many gigabytes of memory.
+pnr: $(addprefix pnr-,$(BLOCKS))
+
+.NOTPARALLEL: pnr
 
 # -----------------------------------------------------------------------------
 # Fault coverage and aliasing on the testbench core, outside CI

@@ -8,11 +8,9 @@ import importlib.util
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
-import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -24,78 +22,32 @@ ROOT = Path(__file__).resolve().parents[1]
 sys.path[:] = [entry for entry in sys.path if Path(entry or ".").resolve() != ROOT / "scripts"]
 
 RTL = ROOT / "rtl"
-BUILD = ROOT / "build" / "coverage"
-DATA = BUILD / "data"
-COVER_DIR = BUILD / "cover"
-EXCLUSIONS = ROOT / "dv" / "code_coverage" / "exclusions.txt"
-COVER_POINTS = ROOT / "dv" / "code_coverage" / "cover_points.txt"
-
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
-# =============================================================================
-# Runs
-# =============================================================================
 
-# Unit benches, each with every build its runner defines
-UNIT_RUNNERS = {
-    "wsp": ROOT / "dv" / "unit" / "wsp" / "run_wsp.py",
-    "seq": ROOT / "dv" / "unit" / "seq" / "run_seq.py",
-    "regs": ROOT / "dv" / "unit" / "regs" / "run_regs.py",
-}
-
-# Top-level configurations, each with its whole test list. The fourstate
-# configuration runs on Icarus and gives no coverage data.
-TOP_CONFIGS = ["default", "two"]
-
-TOP_RUNNER = ROOT / "dv" / "tests" / "run_tests.py"
-
-# =============================================================================
-# Scan network node
-# =============================================================================
-
-SN_BUILD = ROOT / "build" / "coverage_sn"
-SN_EXCLUSIONS = ROOT / "dv" / "code_coverage" / "sn_exclusions.txt"
-SN_COVER_POINTS = ROOT / "dv" / "code_coverage" / "sn_cover_points.txt"
-
-SN_UNIT_RUNNERS = {
-    "mbist": ROOT / "dv" / "sn" / "unit" / "mbist" / "run_mbist.py",
-    "bira": ROOT / "dv" / "sn" / "unit" / "bira" / "run_bira.py",
-    "bridge": ROOT / "dv" / "sn" / "unit" / "bridge" / "run_bridge.py",
-}
-
-SN_TOP_RUNNER = ROOT / "dv" / "sn" / "tests" / "run_sn_tests.py"
-
-# Unit builds, network configurations and, where a configuration changes
-# only the framing and the slices, test modules measured by default. The
-# others add no line, branch or cover point to these, and --all runs them.
-SN_UNIT_BUILDS = {"mbist": ("saturate",)}
-SN_SKIPPED_CONFIGS = ("mem1k", "r0c0", "r0c1", "r0c2", "r1c0", "r1c1", "r2c0")
-SN_CONFIG_MODULES = {
-    "w8": ("test_sn_packets", "test_sn_scan"),
-    "w32": ("test_sn_packets", "test_sn_scan"),
-}
-
-# The node's cover points count from this many edges of their clock on. The
-# flops start from random values, and the synchronized resets reach them only
-# after two edges, so a point could otherwise be hit by power-up state.
-SN_ARM_EDGES = 6
-
-# A simulation with coverage runs slower than the regression's.
-SN_TIMEOUT_FACTOR = 2
+def script_module(name):
+    spec = importlib.util.spec_from_file_location(name, ROOT / "scripts" / f"{name}.py")
+    module = sys.modules[name] = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 
-def select_block(block):
-    """Point the shared paths at the node's files."""
+block = script_module("block")
+jobs = script_module("jobs")
+
+
+def select_block(name):
+    """Paths of the block's data file; returns its [coverage] table."""
     global BUILD, DATA, COVER_DIR, EXCLUSIONS, COVER_POINTS
-    if block == "sn":
-        BUILD = SN_BUILD
-        DATA = BUILD / "data"
-        COVER_DIR = BUILD / "cover"
-        EXCLUSIONS = SN_EXCLUSIONS
-        COVER_POINTS = SN_COVER_POINTS
+    data = block.get(block.load(name), "coverage")
+    BUILD = ROOT / data["work"]
+    DATA = BUILD / "data"
+    COVER_DIR = BUILD / "cover"
+    EXCLUSIONS = ROOT / data["exclusions"]
+    COVER_POINTS = ROOT / data["cover_points"]
+    return data
 
 
 def load_module(path):
@@ -118,12 +70,11 @@ def relocate(path):
 class CoverageRunner:
     """Verilator runner that builds with coverage and keeps each run's data."""
 
-    def __init__(self, label, cover_files, data_name=None):
+    def __init__(self, label=None, data_name=None):
         from cocotb_tools.runner import get_runner
 
         self.runner = get_runner("verilator")
         self.label = label
-        self.cover_files = cover_files
         self.data_name = data_name
         self.runs = 0
 
@@ -132,8 +83,8 @@ class CoverageRunner:
         build_dir.mkdir(parents=True, exist_ok=True)
         sources = [Path(source) for source in kwargs["sources"]]
         modules = {source.stem for source in sources}
-        extra = [path for module, path in self.cover_files.items() if module in modules]
-        kwargs["sources"] = sources + extra
+        kwargs["sources"] = sources + [path for path in sorted(COVER_DIR.glob("*_cover.sv"))
+                                       if path.stem.removesuffix("_cover") in modules]
         kwargs["build_args"] = list(kwargs.get("build_args", [])) + COVERAGE_ARGS
         kwargs["build_dir"] = build_dir
         kwargs["always"] = True
@@ -150,13 +101,10 @@ class CoverageRunner:
         kwargs["test_dir"] = test_dir
         if kwargs.get("results_xml"):
             kwargs["results_xml"] = str(relocate(kwargs["results_xml"]))
-        name = self.data_name or kwargs.get("testcase") or f"run{self.runs}"
-        if isinstance(name, (list, tuple)):
-            name = "_".join(name)
+        name = self.data_name or f"run{self.runs}"
         self.runs += 1
         data_file = DATA / f"{self.label}__{name}.dat"
-        if data_file.exists():
-            data_file.unlink()
+        data_file.unlink(missing_ok=True)
         kwargs["plusargs"] = list(kwargs.get("plusargs", [])) + [f"+verilator+coverage+file+{data_file}"]
         kwargs.setdefault("log_file", test_dir / "sim.log")
         result = self.runner.test(**kwargs)
@@ -165,185 +113,109 @@ class CoverageRunner:
         return result
 
 
-def run_units(cover_files, failures):
-    for unit, path in UNIT_RUNNERS.items():
-        module = load_module(path)
-        builds = getattr(module, "BUILDS", None) or getattr(module, "CONFIGS")
-        for name in builds:
-            label = f"unit_{unit}_{name}"
-            module.get_runner = lambda simulator, label=label: CoverageRunner(label, cover_files)
-            started = time.monotonic()
-            try:
-                if unit == "wsp":
-                    tests, failed = module.run(name)
-                else:
-                    tests, failed = module.run(name, builds[name])
-            except Exception as error:
-                failures.append(f"{label}: {first_line(error)}")
-                print(f"ERROR {label}: {first_line(error)}", flush=True)
-                continue
-            verdict = "PASS" if failed == 0 and tests > 0 else "FAIL"
-            if verdict != "PASS":
-                failures.append(f"{label}: {failed} of {tests} tests failed")
-            print(f"{verdict:5} {label} ({tests} tests, {time.monotonic() - started:.0f} s)", flush=True)
+# =============================================================================
+# Unit benches
+# =============================================================================
+# Each measured configuration runs in a process of its own, which prints its
+# counts as its last line.
+
+def unit_runs(data, every):
+    runs = []
+    for entry in data.get("units", []):
+        module = load_module(ROOT / entry["runner"])
+        names = list(getattr(module, "BUILDS", None) or module.CONFIGS)
+        chosen = names if every or "configs" not in entry else entry["configs"]
+        unknown = sorted(set(chosen) - set(names))
+        if unknown:
+            raise SystemExit(f"{entry['runner']} has no configuration {', '.join(unknown)}")
+        runs += [(entry["runner"], name) for name in chosen]
+    return runs
 
 
-def run_top(configs, selected, cover_files, jobs, failures):
-    module = load_module(TOP_RUNNER)
+def unit_worker(runner, name):
+    module = load_module(ROOT / runner)
+    label = f"unit_{Path(runner).parent.name}_{name}"
+    module.get_runner = lambda simulator="verilator": CoverageRunner(label)
+    tests, failed = module.run_config(name)
+    print(f"{name}: {tests} tests, {failed} failed")
+
+
+def run_unit(block_name, run, failures):
+    runner, name = run
+    label = f"unit_{Path(runner).parent.name}_{name}"
+    log = BUILD / "logs" / f"{label}.log"
+    started = time.monotonic()
+    code = jobs.run_logged([sys.executable, str(Path(__file__).resolve()), block_name, "--unit-worker", runner,
+                            name], log, 3600)
+    found = re.findall(rf"^{re.escape(name)}: (\d+) tests, (\d+) failed$", log.read_text(errors="replace"), re.M)
+    tests, failed = map(int, found[-1]) if found else (0, 0)
+    if code != 0 or not tests or failed:
+        state = "timed out" if code is None else f"exit code {code}, {failed} of {tests} tests failed"
+        failures.append(f"{label}: {state}, see {log}")
+    verdict = "PASS" if code == 0 and tests and not failed else "FAIL"
+    print(f"{verdict:5} {label} ({tests} tests, {time.monotonic() - started:.0f} s)", flush=True)
+
+
+# =============================================================================
+# Top-level tests
+# =============================================================================
+
+def load_top(data):
+    module = load_module(ROOT / data["top"])
     module.BUILD = BUILD / "top"
-    os.environ["PYTHONPATH"] = os.pathsep.join([str(TOP_RUNNER.parent), os.environ.get("PYTHONPATH", "")])
-    for name in configs:
-        if module.SIMULATORS.get(name, "verilator") != "verilator":
-            failures.append(f"top_{name}: not a Verilator configuration")
-            continue
-        tests = list(module.TESTS[name])
-        if selected:
-            tests = [test for test in tests if test in selected]
-        started = time.monotonic()
-        (module.BUILD / name).mkdir(parents=True, exist_ok=True)
-        try:
-            module.build(CoverageRunner(f"top_{name}", cover_files), name)
-        except Exception as error:
-            failures.append(f"top_{name}: build failed: {first_line(error)}")
-            print(f"ERROR top_{name}: build failed", flush=True)
-            continue
-        print(f"built top_{name} in {time.monotonic() - started:.0f} s", flush=True)
-
-        def one(test, name=name):
-            runner = CoverageRunner(f"top_{name}", cover_files)
-            return test, module.run_test(runner, name, test)
-
-        with ThreadPoolExecutor(max_workers=jobs) as pool:
-            for test, (verdict, elapsed, message) in pool.map(one, tests):
-                print(f"{verdict:5} top_{name} {test} ({elapsed:.1f} s)", flush=True)
-                if verdict != "PASS":
-                    failures.append(f"top_{name}/{test}: {verdict} {first_line(message)}")
-                elif not (DATA / f"top_{name}__{test}.dat").is_file():
-                    failures.append(f"top_{name}/{test}: no coverage data")
-
-
-def run_sn_units(cover_files, every, failures):
-    for unit, path in SN_UNIT_RUNNERS.items():
-        module = load_module(path)
-        for name, build in module.BUILDS.items():
-            if not every and name not in SN_UNIT_BUILDS.get(unit, ()):
-                continue
-            label = f"unit_{unit}_{name}"
-            # one simulation per build, named by the build
-            module.get_runner = lambda simulator, label=label: CoverageRunner(label, cover_files, "all")
-            started = time.monotonic()
-            try:
-                tests, failed = module.run(name, *build)
-            except Exception as error:
-                failures.append(f"{label}: {first_line(error)}")
-                print(f"ERROR {label}: {first_line(error)}", flush=True)
-                continue
-            verdict = "PASS" if failed == 0 and tests > 0 else "FAIL"
-            if verdict != "PASS":
-                failures.append(f"{label}: {failed} of {tests} tests failed")
-            print(f"{verdict:5} {label} ({tests} tests, {time.monotonic() - started:.0f} s)", flush=True)
-
-
-def load_sn_runner():
-    module = load_module(SN_TOP_RUNNER)
-    module.BUILD = BUILD / "top"
+    module.setup_environment()
     return module
 
 
-def sn_configs(every):
-    """The network runner's configurations, with those of the test modules."""
-    module = load_sn_runner()
-    module.discover()
-    return [name for name in module.CONFIGS if every or name not in SN_SKIPPED_CONFIGS]
+def top_plan(module, data, configs, tests, every, failures):
+    """(module, test) entries of every measured configuration."""
+    plan = module.plan(None, tests, None)
+    chosen = configs or data.get("configs")
+    if chosen:
+        for name in chosen:
+            if name not in plan:
+                failures.append(f"top_{name}: no such configuration or no test in it")
+            elif module.simulator(name) != "verilator":
+                failures.append(f"top_{name}: not a Verilator configuration")
+        plan = {name: plan[name] for name in chosen if name in plan and module.simulator(name) == "verilator"}
+    else:
+        skipped = [] if every else data.get("skip_configs", [])
+        plan = {name: entries for name, entries in plan.items()
+                if module.simulator(name) == "verilator" and name not in skipped}
+    if not every:
+        for name, modules in data.get("modules", {}).items():
+            if name in plan:
+                plan[name] = [entry for entry in plan[name] if entry[0] in modules]
+    return {name: entries for name, entries in plan.items() if entries}
 
 
-def sn_worker(name, test_module, test):
-    """Runs one network test with coverage, in a process of its own."""
-    module = load_sn_runner()
-    module.discover()
-    module.get_runner = lambda: CoverageRunner(f"top_{name}", {})
+def top_worker(data, name, test_module, test):
+    module = load_top(data)
+    module.plan()
+    module.get_runner = lambda simulator="verilator": CoverageRunner(f"top_{name}", test)
     module.worker(name, test_module, test)
 
 
-def run_sn_test(module, name, test_module, test):
-    """One network test in a worker process; returns verdict, time and message."""
-    test_dir = module.BUILD / name / test
-    results = test_dir / "results.xml"
-    started = time.monotonic()
-    command = [sys.executable, str(Path(__file__).resolve()), "sn", "--sn-worker", name, test_module, test]
-    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True,
-                               start_new_session=True)
-    timeout = module.TEST_TIMEOUT_S * SN_TIMEOUT_FACTOR
-    try:
-        _, stderr = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "ERROR", time.monotonic() - started, f"timed out after {timeout} s"
-    elapsed = time.monotonic() - started
-    if not results.exists():
-        tail = (stderr or "").strip().splitlines()[-1:] or ["no results file"]
-        return "ERROR", elapsed, f"no results: {tail[0]}"
-    verdict, message = "ERROR", "test not found in results"
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        if case.get("name", "").endswith(test):
-            problem = case.find("failure")
-            if problem is None:
-                problem = case.find("error")
-            if problem is None:
-                verdict, message = "PASS", ""
-            else:
-                verdict, message = "FAIL", (problem.get("message") or problem.text or "").strip()
-    if verdict == "PASS" and process.returncode != 0:
-        verdict, message = "ERROR", first_line(stderr) or f"worker exit code {process.returncode}"
-    return verdict, elapsed, message
+def run_top(block_name, data, plan, failures):
+    module = load_top(data)
+    module.get_runner = lambda simulator="verilator": CoverageRunner()
+    timeout = module.TEST_TIMEOUT_S * data.get("timeout_factor", 1)
 
+    def run_test(name, test_module, test):
+        command = [sys.executable, str(Path(__file__).resolve()), block_name, "--top-worker", name, test_module,
+                   test]
+        return jobs.run_worker(command, module.BUILD / name / test / "results.xml", test, timeout)
 
-def run_sn_top(configs, selected, cover_files, jobs, every, failures):
-    module = load_sn_runner()
-    tests = module.discover()
-    known = module.load_known()
-    paths = [SN_TOP_RUNNER.parent, SN_TOP_RUNNER.parents[1] / "model", ROOT / "dv" / "model"]
-    os.environ["PYTHONPATH"] = os.pathsep.join([str(path) for path in paths] + [os.environ.get("PYTHONPATH", "")])
-    os.environ.setdefault("TMPDIR", "/tmp")
-    memory_model = SN_TOP_RUNNER.parents[1] / "tb" / "mlb_sn_tb_mem.sv"
-    for name in configs:
-        if name not in module.CONFIGS:
-            failures.append(f"top_{name}: no such network configuration")
-            continue
-        modules = None if every else SN_CONFIG_MODULES.get(name)
-        entries = [(test_module, test) for test_module, test, names in tests
-                   if name in names and (not selected or test in selected)
-                   and (modules is None or test_module in modules)]
-        if not entries:
-            continue
-        started = time.monotonic()
-        (module.BUILD / name).mkdir(parents=True, exist_ok=True)
-        module.get_runner = lambda name=name: CoverageRunner(f"top_{name}", cover_files)
-        try:
-            module.build(name, memory_model, RTL / "mlb_sn.f", RTL / "mlb_sn_sva.f")
-        except Exception as error:
-            failures.append(f"top_{name}: build failed: {first_line(error)}")
-            print(f"ERROR top_{name}: build failed", flush=True)
-            continue
-        print(f"built top_{name} in {time.monotonic() - started:.0f} s", flush=True)
-
-        def one(entry, name=name):
-            return entry[1], run_sn_test(module, name, *entry)
-
-        with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-            for test, (verdict, elapsed, message) in pool.map(one, entries):
-                reason = module.known_reason(known, name, test)
-                shown = "KNOWN" if verdict == "FAIL" and reason is not None else verdict
-                print(f"{shown:5} top_{name} {test} ({elapsed:.1f} s)", flush=True)
-                if shown == "KNOWN":
-                    print(f"      known failure: {reason}", flush=True)
-                elif verdict != "PASS":
-                    failures.append(f"top_{name}/{test}: {verdict} {first_line(message)}")
-                elif reason is not None:
-                    failures.append(f"top_{name}/{test}: listed as a known failure but passes")
-                if verdict in ("PASS", "FAIL") and not (DATA / f"top_{name}__{test}.dat").is_file():
-                    failures.append(f"top_{name}/{test}: no coverage data")
+    for name, test, verdict, elapsed, message in jobs.run_plan(plan, module.build_config, run_test):
+        reason = module.known_issue(name, test)
+        if verdict == "FAIL" and reason is not None:
+            print(f"      known issue top_{name}/{test}: {reason}", flush=True)
+        elif verdict != "PASS":
+            failures.append(f"top_{name}/{test}: {verdict} {first_line(message)}")
+        elif reason is not None:
+            failures.append(f"top_{name}/{test}: listed as a known issue but passes")
+        if verdict in ("PASS", "FAIL") and not (DATA / f"top_{name}__{test}.dat").is_file():
+            failures.append(f"top_{name}/{test}: no coverage data")
 
 
 def first_line(text):
@@ -377,7 +249,8 @@ def read_cover_points():
 
 def write_cover_modules(points, arm_edges=0):
     """One bound module per target, holding a labelled cover property per point."""
-    COVER_DIR.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(COVER_DIR, ignore_errors=True)
+    COVER_DIR.mkdir(parents=True)
     by_module = defaultdict(list)
     for name, module, clock, expression in points:
         by_module[module].append((name, clock, expression))
@@ -581,20 +454,25 @@ def report_cover_points(points, user):
 
 def main():
     parser = argparse.ArgumentParser(description="Measure RTL coverage over the unit and top-level tests")
-    parser.add_argument("block", nargs="?", choices=("lbist", "sn"), default="lbist",
-                        help="lbist (default) or sn, the scan network node")
+    parser.add_argument("block", choices=block.names(), help="block, named by its data file")
     parser.add_argument("--config", action="append", help="top-level configuration (default: the coverage set)")
     parser.add_argument("--test", action="append", help="top-level test to run (default: all)")
     parser.add_argument("--no-units", action="store_true", help="skip the unit benches")
     parser.add_argument("--report-only", action="store_true", help="reuse the data of the last run")
-    parser.add_argument("--jobs", type=int, default=2, help="top-level tests run at once")
-    parser.add_argument("--all", action="store_true", help="sn: every unit build, network configuration and test")
-    parser.add_argument("--sn-worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
+    parser.add_argument("--jobs", type=int, help="runs at once (default: the job slots)")
+    parser.add_argument("--all", action="store_true", help="every unit configuration, top configuration and test")
+    parser.add_argument("--unit-worker", nargs=2, metavar=("RUNNER", "CONFIG"), help=argparse.SUPPRESS)
+    parser.add_argument("--top-worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
     args = parser.parse_args()
 
-    select_block(args.block)
-    if args.sn_worker:
-        sn_worker(*args.sn_worker)
+    data = select_block(args.block)
+    if args.jobs:
+        os.environ["JOBS"] = str(args.jobs)
+    if args.unit_worker:
+        unit_worker(*args.unit_worker)
+        return 0
+    if args.top_worker:
+        top_worker(data, *args.top_worker)
         return 0
 
     started = time.monotonic()
@@ -608,21 +486,19 @@ def main():
     exclusions = read_exclusions()
     failures = []
 
+    # unit and top-level runs share the job slots
     if not args.report_only:
-        if DATA.exists():
-            shutil.rmtree(DATA)
+        shutil.rmtree(DATA, ignore_errors=True)
         DATA.mkdir(parents=True)
-        if args.block == "sn":
-            cover_files = write_cover_modules(points_list, SN_ARM_EDGES)
-            if not args.no_units:
-                run_sn_units(cover_files, args.all, failures)
-            configs = args.config or sn_configs(args.all)
-            run_sn_top(configs, args.test, cover_files, args.jobs, args.all, failures)
-        else:
-            cover_files = write_cover_modules(points_list)
-            if not args.no_units:
-                run_units(cover_files, failures)
-            run_top(args.config or TOP_CONFIGS, args.test, cover_files, args.jobs, failures)
+        write_cover_modules(points_list, data.get("arm_edges", 0))
+        units = [] if args.no_units else unit_runs(data, args.all)
+        module = load_top(data)
+        plan = top_plan(module, data, args.config, args.test, args.all, failures)
+        with ThreadPoolExecutor(max_workers=2) as pool:
+            unit_future = pool.submit(jobs.pool_map, lambda run: run_unit(args.block, run, failures), units)
+            top_future = pool.submit(run_top, args.block, data, plan, failures)
+            unit_future.result()
+            top_future.result()
 
     files = sorted(DATA.glob("*.dat")) if DATA.is_dir() else []
     if not files:

@@ -8,34 +8,26 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
 venv=${VENV:-$root/build/venv}
-block=${1:-lbist}
+block=${1:?usage: netlist_sim.sh BLOCK}
 models=$flow_home/platforms/asap7/verilog/stdcell
 export TMPDIR=/tmp
 export PATH=$venv/bin:$PATH
+value() { python3 scripts/block.py "$block" "$@"; }
 
-# per-block netlist, simulation top and tests
-case $block in
-  lbist)
-    pnr_work=build/pnr
-    nickname=mlb
-    top=mlb_tb_top
-    test_dir=dv/tests
-    module=test_netlist
-    tests=(test_reset_from_x test_run_good)
-    ;;
-  sn)
-    pnr_work=build/pnr_sn
-    nickname=mlb_sn
-    top=mlb_sn_top
-    test_dir=dv/sn/netlist
-    module=test_sn_netlist
-    tests=(test_reset_from_x test_packets_and_march)
-    ;;
-  *)
-    echo "usage: $0 [lbist|sn]" >&2
-    exit 2
-    ;;
-esac
+# netlist, simulation top and tests of the block
+pnr_work=$(value pnr.work)
+nickname=$(value pnr.nickname)
+dut=$(value top)
+top=$(value netlist.top)
+test_dir=$(value netlist.dir)
+module=$(value netlist.module)
+mapfile -t tests < <(value netlist.tests)
+harness_top=$(value netlist.harness 2>/dev/null || true)
+mapfile -t harness_sources < <(value netlist.harness_sources 2>/dev/null || true)
+if [[ ${#tests[@]} -eq 0 ]]; then
+  echo "no netlist tests for $block" >&2
+  exit 1
+fi
 
 results=${PNR_RESULTS:-$root/$pnr_work/results/asap7/$nickname/default}
 netlist=$(realpath -m "${NETLIST:-$results/1_2_yosys.v}")
@@ -50,28 +42,27 @@ mkdir -p "$work"
 # =============================================================================
 # Harness around the netlist
 # =============================================================================
-# The node's netlist has flat ports and is the simulation top itself. The
-# LBIST's netlist has no parameters, so the overrides on u_dut are removed
-# and its harness keeps the default build.
+# A netlist that is not the simulation top itself has no parameters, so the
+# overrides on the harness's instance of it are removed and the harness keeps
+# the default build. Icarus takes no unpacked array parameters from the
+# packages, so Yosys elaborates the harness with the netlist as a black box.
 harness=
-if [[ $block == lbist ]]; then
-  harness_src=$work/mlb_tb_top_netlist.sv
-  python3 - "$root/dv/tb/mlb_tb_top.sv" "$harness_src" <<'EOF'
+if [[ -n $harness_top ]]; then
+  harness_src=$work/$(basename "$harness_top" .sv)_netlist.sv
+  python3 - "$root/$harness_top" "$harness_src" "$dut" <<'EOF'
 import re
 import sys
 text = open(sys.argv[1]).read()
-text, count = re.subn(r"mlb_top\s*#\(.*?\)\s*u_dut", "mlb_top u_dut", text, flags=re.S)
+text, count = re.subn(rf"{sys.argv[3]}\s*#\(.*?\)\s*u_dut", f"{sys.argv[3]} u_dut", text, flags=re.S)
 if count != 1:
-    sys.exit("mlb_top instance not found in the harness")
+    sys.exit(f"{sys.argv[3]} instance u_dut not found in the harness")
 open(sys.argv[2], "w").write(text)
 EOF
 
-  # Icarus takes no unpacked array parameters from mlb_pkg, so Yosys
-  # elaborates the harness and keeps mlb_top as a black box from the netlist.
-  harness=$work/mlb_tb_top_netlist.v
+  harness=$work/$(basename "$harness_top" .sv)_netlist.v
   yosys -q -l "$work/harness.log" -p "
     read_verilog -lib $netlist
-    read_slang $root/rtl/mlb_pkg.sv $root/dv/tb/mlb_tb_core.sv $harness_src --top mlb_tb_top
+    read_slang ${harness_sources[*]/#/$root/} $harness_src --top $top
     proc
     opt_clean
     write_verilog -noattr $harness"

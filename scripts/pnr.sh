@@ -12,38 +12,27 @@ cores=$(nproc)
 cores=$((cores > 4 ? 4 : cores))
 export TMPDIR=/tmp
 
-block=lbist
+block=
 run_flow=1
 for arg in "$@"; do
   case $arg in
-    lbist | sn) block=$arg ;;
     --check-only) run_flow=0 ;;
-    *)
-      echo "usage: $0 [lbist|sn] [--check-only]" >&2
+    -*)
+      echo "usage: $0 BLOCK [--check-only]" >&2
       exit 2
       ;;
+    *) block=$arg ;;
   esac
 done
+value() { python3 scripts/block.py "${block:?usage: pnr.sh BLOCK [--check-only]}" "$@"; }
 
-# per-block flow settings and clock periods (ps)
-case $block in
-  lbist)
-    config=syn/config.mk
-    file_list=rtl/mlb.f
-    params="EDT_EN 1"
-    nickname=mlb
-    work=${PNR_WORK:-$root/build/pnr}
-    clocks="clk:3125 WRCK:20000"
-    ;;
-  sn)
-    config=syn/sn_config.mk
-    file_list=rtl/mlb_sn.f
-    params=""
-    nickname=mlb_sn
-    work=${PNR_WORK:-$root/build/pnr_sn}
-    clocks="clk:3125 sn_in_clk:3125"
-    ;;
-esac
+# flow settings and clock periods (ps) of the block
+config=$(value pnr.config)
+file_list=$(value pnr.file_list)
+params=$(value pnr.params)
+nickname=$(value pnr.nickname)
+work=${PNR_WORK:-$root/$(value pnr.work)}
+clocks=$(value pnr.clocks)
 work=$(realpath -m "$work")
 
 results=$work/results/asap7/$nickname/$variant
@@ -51,8 +40,10 @@ reports=$work/reports/asap7/$nickname/$variant
 logs=$work/logs/asap7/$nickname/$variant
 mkdir -p "$work"
 
+# The flow runs serially, as in synth.sh, because its rules with two targets
+# run their recipe once per target under -j. Its tools take NUM_CORES threads.
 flow() {
-  make -f "$flow_home/Makefile" \
+  make -j1 -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/$config" \
     WORK_HOME="$work" \
     FLOW_VARIANT="$variant" \

@@ -7,49 +7,29 @@ cd "$(dirname "$0")/.."
 
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
-block=${1:-lbist}
+block=${1:?usage: synth.sh BLOCK}
 export TMPDIR=/tmp
+value() { python3 scripts/block.py "$block" "$@"; }
 
-# variant, file list, hierarchical, top-level parameters
-case $block in
-  lbist)
-    config=syn/config.mk
-    work=${SYNTH_WORK:-$root/build/synth}
-    variants=(
-      "flat_noedt32  rtl/mlb_noedt.f  0  EDT_EN 0"
-      "hier_noedt32  rtl/mlb_noedt.f  1  EDT_EN 0"
-      "flat_noedt64  rtl/mlb_noedt.f  0  EDT_EN 0 NUM_CHAINS 64"
-      "hier_noedt64  rtl/mlb_noedt.f  1  EDT_EN 0 NUM_CHAINS 64"
-      "flat_default  rtl/mlb.f        0  EDT_EN 1"
-      "hier_default  rtl/mlb.f        1  EDT_EN 1"
-    )
-    ;;
-  sn)
-    config=syn/sn_config.mk
-    work=${SYNTH_WORK:-$root/build/synth_sn}
-    variants=(
-      "flat_default  rtl/mlb_sn.f  0"
-      "hier_default  rtl/mlb_sn.f  1"
-      "flat_ch32     rtl/mlb_sn.f  0  NUM_CHANNELS 32"
-      "hier_ch32     rtl/mlb_sn.f  1  NUM_CHANNELS 32"
-      "flat_bus32    rtl/mlb_sn.f  0  BUS_WIDTH 32"
-      "hier_bus32    rtl/mlb_sn.f  1  BUS_WIDTH 32"
-      "flat_async    rtl/mlb_sn.f  0  IN_ASYNC 1"
-      "hier_async    rtl/mlb_sn.f  1  IN_ASYNC 1"
-    )
-    ;;
-  *)
-    echo "usage: $0 [lbist|sn]" >&2
-    exit 2
-    ;;
-esac
+config=$(value synth.config)
+work=${SYNTH_WORK:-$root/$(value synth.work)}
+timing=$(value synth.timing)
+paths=$(value synth.paths)
+mapfile -t variants < <(value synth.variants name file_list hierarchical params)
+if [[ ${#variants[@]} -eq 0 ]]; then
+  echo "no synthesis variants for $block" >&2
+  exit 1
+fi
 
 mkdir -p "$work"
 
+# The flow runs serially, because under -j its rules with two targets run
+# their recipe once per target, and two Yosys runs then share one folder.
+# Its tools take their threads from NUM_CORES.
 flow() {
   local variant=$1
   shift
-  make -f "$flow_home/Makefile" \
+  make -j1 -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/$config" \
     WORK_HOME="$work" \
     FLOW_VARIANT="$variant" \
@@ -88,11 +68,18 @@ report_tns -digits 1
 
 puts "### setup check"
 check_setup -verbose
+
+puts "### clock sources"
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    puts "  [get_full_name $source]"
+  }
+}
 EOF
 
-# The node also times its hierarchical builds, whose cell names give the
-# units on each path, and lists the failing paths in full.
-if [[ $block == sn ]]; then
+# A block that times its hierarchical builds also lists the units on each
+# path, from the cell names, and the failing paths in full.
+if [[ $paths == 1 ]]; then
   cat >>"$sta_script" <<'EOF'
 
 puts "### worst input to register"
@@ -121,7 +108,7 @@ fi
 # Synthesis and timing, one build at a time
 # =============================================================================
 for entry in "${variants[@]}"; do
-  read -r variant file_list hierarchical params <<<"$entry"
+  IFS='|' read -r variant file_list hierarchical params <<<"$entry"
   log=$work/$variant.log
   echo "synth $variant (${params:-defaults})"
 
@@ -135,7 +122,7 @@ for entry in "${variants[@]}"; do
     exit 1
   fi
 
-  if [[ $variant == flat_* || $block == sn ]]; then
+  if [[ $variant == flat_* || $timing == all ]]; then
     if ! flow "$variant" \
       MLB_FILE_LIST="$root/$file_list" \
       RUN_SCRIPT="$sta_script" \

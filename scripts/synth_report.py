@@ -7,32 +7,30 @@ import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
-NICKNAME = "mlb"
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import block  # noqa: E402
 
-UNITS = {
-    "u_wsp": "mlb_wsp",
-    "u_prpg": "mlb_prpg",
-    "u_cmp": "mlb_cmp",
-    "u_occ": "mlb_occ",
-    "u_seq": "mlb_seq",
-    "u_regs": "mlb_regs",
-    "g_edt": "mlb_edt",
-    "u_wbr": "mlb_wbr",
-}
+PLATFORM = "asap7"
 TOP_ROW = "top level"
-UNIT_ORDER = list(UNITS.values())[:-1] + [TOP_ROW]
+
+# Set from the block's [synth.report] table: the top module, the nickname of
+# the flow's folders, the unit of each instance under the top and the macro
+# cells that no count includes.
+TOP = NICKNAME = None
+UNITS = {}
+LEFT_OUT = set()
 
 MODULE_HEADER = re.compile(r"^=== (.+) ===$")
 NUMBER = r"[\d.]+(?:E[+-]?\d+)?"
 CELL_TOTAL = re.compile(rf"^\s+(\d+)\s+({NUMBER}) cells$")
 CELL_TYPE = re.compile(rf"^\s+(\d+)\s+({NUMBER})\s+(\w+_ASAP7_75t_\w+)$")
+OTHER_TYPE = re.compile(rf"^\s+(\d+)\s+({NUMBER})\s+(\S+)$")
 
 
 # =============================================================================
 # Area
 # =============================================================================
-def read_stat(path, top="mlb_top"):
+def read_stat(path, top=None):
     """Local cell count, area and cell types of every module."""
     text = path.read_text()
     modules = {}
@@ -45,7 +43,7 @@ def read_stat(path, top="mlb_top"):
             name = header.group(1)
             if name == "design hierarchy":
                 break
-            current = {"cells": 0, "area": 0.0, "types": {}}
+            current = {"cells": 0, "area": 0.0, "types": {}, "left_out": {}}
             modules[name] = current
             type_areas[name] = 0.0
             continue
@@ -61,6 +59,11 @@ def read_stat(path, top="mlb_top"):
         if kind:
             current["types"][kind.group(3)] = int(kind.group(1))
             type_areas[name] += float(kind.group(2))
+            continue
+        kind = OTHER_TYPE.match(line)
+        if kind and kind.group(3) in LEFT_OUT:
+            current["left_out"][kind.group(3)] = (int(kind.group(1)), float(kind.group(2)))
+            type_areas[name] += float(kind.group(2))
     if not modules:
         sys.exit(f"no module statistics in {path}")
 
@@ -72,7 +75,7 @@ def read_stat(path, top="mlb_top"):
             stat["area"] = type_areas[name]
 
     # every module must be counted exactly once against the design total
-    hierarchy = re.search(rf"=== design hierarchy ===.*?^\s+(\d+)\s+{NUMBER} {top}$",
+    hierarchy = re.search(rf"=== design hierarchy ===.*?^\s+(\d+)\s+{NUMBER} {top or TOP}$",
                           text, re.S | re.M)
     if hierarchy and int(hierarchy.group(1)) != sum(m["cells"] for m in modules.values()):
         sys.exit(f"module counts in {path} do not add up to the design total")
@@ -87,7 +90,7 @@ def unit_of(module):
     parts = instance_path(module).split(".")
     if len(parts) < 2:
         return TOP_ROW
-    return UNITS.get(parts[1], TOP_ROW if parts[1] == "u_reset_sync" else parts[1])
+    return UNITS.get(parts[1], parts[1])
 
 
 def sequential(types):
@@ -103,11 +106,15 @@ def unit_totals(modules, unit=unit_of):
     for name, stat in modules.items():
         row = totals.setdefault(
             unit(name),
-            {"cells": 0, "area": 0.0, "flops": 0, "latches": 0, "icg": 0, "buffers": 0},
+            {"cells": 0, "area": 0.0, "flops": 0, "latches": 0, "icg": 0, "buffers": 0,
+             "left_out": {}},
         )
         flops, latches, gates, buffers = sequential(stat["types"])
-        row["cells"] += stat["cells"]
-        row["area"] += stat["area"]
+        row["cells"] += stat["cells"] - sum(n for n, _ in stat["left_out"].values())
+        row["area"] += stat["area"] - sum(a for _, a in stat["left_out"].values())
+        for kind, (number, um2) in stat["left_out"].items():
+            cells, areas = row["left_out"].get(kind, (0, 0.0))
+            row["left_out"][kind] = (cells + number, areas + um2)
         row["flops"] += flops
         row["latches"] += latches
         row["icg"] += gates
@@ -115,12 +122,12 @@ def unit_totals(modules, unit=unit_of):
     return totals
 
 
-def controller(totals, key="cells"):
-    return sum(r[key] for u, r in totals.items() if u != "mlb_wbr")
+def controller(totals, wrapper, key="cells"):
+    return sum(r[key] for u, r in totals.items() if u != wrapper)
 
 
-def stat_path(work, variant, nickname=NICKNAME):
-    path = work / "reports" / PLATFORM / nickname / variant / "synth_stat.txt"
+def stat_path(work, variant):
+    path = work / "reports" / PLATFORM / NICKNAME / variant / "synth_stat.txt"
     if not path.exists():
         sys.exit(f"missing {path}, run scripts/synth.sh first")
     return path
@@ -164,6 +171,7 @@ def read_sta(path):
         "hold": float(re.search(r"worst slack min (-?[\d.]+)", summary).group(1)),
         "tns": float(re.search(r"tns max (-?[\d.]+)", summary).group(1)),
         "unconstrained": re.findall(r"^  (\S+)$", sections.get("setup check", ""), re.M),
+        "clock sources": set(re.findall(r"^  (\S+)$", sections.get("clock sources", ""), re.M)),
         "sections": sections,
     }
 
@@ -200,92 +208,106 @@ def area(value):
 
 
 def main():
+    global TOP, NICKNAME, UNITS, LEFT_OUT
     parser = argparse.ArgumentParser()
-    parser.add_argument("--block", choices=("lbist", "sn"), default="lbist")
-    parser.add_argument("--work", type=Path, default=None)
-    parser.add_argument("--limit", type=int, default=5000)
+    parser.add_argument("--block", choices=block.names(), required=True)
+    parser.add_argument("--work", type=Path, required=True)
     args = parser.parse_args()
-    if args.block == "sn":
-        return sn_report((args.work or Path("build/synth_sn")).resolve(), args.limit)
-    work = (args.work or Path("build/synth")).resolve()
+    data = block.load(args.block)
+    report = block.get(data, "synth.report")
+    TOP, NICKNAME, UNITS = data["top"], report["nickname"], report["units"]
+    LEFT_OUT = set(report.get("left_out", []))
+    if report["style"] == "budget":
+        return budget_report(args.work.resolve(), report)
+    return controller_report(args.work.resolve(), report)
 
-    hier = {v: unit_totals(read_stat(stat_path(work, f"hier_{v}")))
-            for v in ("noedt32", "noedt64", "default")}
-    flat = {v: unit_totals(read_stat(stat_path(work, f"flat_{v}")))
-            for v in ("noedt32", "noedt64", "default")}
+
+# =============================================================================
+# Controller with a boundary register
+# =============================================================================
+# The wrapper's cells stay out of the limit, and one table breaks the
+# wrapper down per boundary cell.
+
+def controller_report(work, report):
+    wrapper, builds, limit = report["wrapper"], report["builds"], report["limit"]
+    names = [b["name"] for b in builds]
+    hier = {v: unit_totals(read_stat(stat_path(work, f"hier_{v}"))) for v in names}
+    flat = {v: unit_totals(read_stat(stat_path(work, f"flat_{v}"))) for v in names}
+    order = [u for u in UNITS.values() if u not in (wrapper, TOP_ROW)] + [TOP_ROW]
+    first = names[0]
 
     # per unit
     rows = []
-    others = set().union(*hier.values()) - set(UNIT_ORDER) - {"mlb_wbr"}
-    for unit in UNIT_ORDER + sorted(others):
+    others = set().union(*hier.values()) - set(order) - {wrapper}
+    for unit in order + sorted(others):
         row = [unit]
-        for variant in ("noedt32", "noedt64", "default"):
+        for variant in names:
             stat = hier[variant].get(unit)
             row += [stat["cells"], area(stat["area"])] if stat else ["-", "-"]
-        stat = hier["noedt32"].get(unit)
+        stat = hier[first].get(unit)
         row += [stat["flops"], stat["latches"], stat["icg"]] if stat else ["-", "-", "-"]
         rows.append(row)
     sums = ["controller"]
-    for variant in ("noedt32", "noedt64", "default"):
-        sums += [controller(hier[variant]), area(controller(hier[variant], "area"))]
+    for variant in names:
+        sums += [controller(hier[variant], wrapper), area(controller(hier[variant], wrapper, "area"))]
     rows.append(sums + ["", "", ""])
-    wbr = ["mlb_wbr"]
-    for variant in ("noedt32", "noedt64", "default"):
-        wbr += [hier[variant]["mlb_wbr"]["cells"], area(hier[variant]["mlb_wbr"]["area"])]
-    stat = hier["noedt32"]["mlb_wbr"]
+    wbr = [wrapper]
+    for variant in names:
+        wbr += [hier[variant][wrapper]["cells"], area(hier[variant][wrapper]["area"])]
+    stat = hier[first][wrapper]
     rows.append(wbr + [stat["flops"], stat["latches"], stat["icg"]])
     print("Cells per unit, hierarchical synthesis (hier_*)")
-    print(table(["Unit", "32 ch", "um2", "64 ch", "um2", "32 ch EDT", "um2",
-                 "Flops", "Latches", "ICG"], rows))
+    columns = [heading for b in builds for heading in (b["column"], "um2")]
+    print(table(["Unit"] + columns + ["Flops", "Latches", "ICG"], rows))
     print()
 
     # totals
     rows = []
     failed = False
-    for variant, label in (("noedt32", "EDT_EN=0, 32 chains"),
-                           ("noedt64", "EDT_EN=0, 64 chains"),
-                           ("default", "defaults, 32 chains")):
-        flat_cells = controller(flat[variant])
-        flat_area = controller(flat[variant], "area")
-        flat_buffers = controller(flat[variant], "buffers")
-        hier_cells = controller(hier[variant])
-        verdict = "pass" if flat_cells < args.limit and hier_cells < args.limit else "FAIL"
-        if variant != "default" and verdict == "FAIL":
+    for build in builds:
+        variant = build["name"]
+        flat_cells = controller(flat[variant], wrapper)
+        flat_area = controller(flat[variant], wrapper, "area")
+        flat_buffers = controller(flat[variant], wrapper, "buffers")
+        hier_cells = controller(hier[variant], wrapper)
+        verdict = "pass" if flat_cells < limit and hier_cells < limit else "FAIL"
+        if build["checked"] and verdict == "FAIL":
             failed = True
-        rows.append([label, flat_cells, flat_buffers, area(flat_area), hier_cells,
-                     verdict if variant != "default" else "-"])
-    print(f"Controller without mlb_wbr, flat (flat_*) and hierarchical (hier_*), limit {args.limit}")
+        rows.append([build["label"], flat_cells, flat_buffers, area(flat_area), hier_cells,
+                     verdict if build["checked"] else "-"])
+    print(f"Controller without {wrapper}, flat (flat_*) and hierarchical (hier_*), limit {limit}")
     print(table(["Build", "Flat cells", "Buffers", "Flat um2", "Hier cells", "Target"], rows))
     print()
 
     # boundary cell
-    modules = read_stat(stat_path(work, "hier_noedt32"))
+    cell = report["cell"]
+    modules = read_stat(stat_path(work, f"hier_{first}"))
     wbr_cells = {}
     for name, stat in modules.items():
         index = re.search(r"g_cell\[(\d+)\]", name)
-        if name.startswith("mlb_wbr_cell$") and index:
+        if name.startswith(f"{cell}$") and index:
             wbr_cells[int(index.group(1))] = stat
     count = len(wbr_cells)
     kinds = {}
     for index, stat in sorted(wbr_cells.items()):
         kinds.setdefault((stat["cells"], area(stat["area"])), []).append(index)
-    rows = [[f"mlb_wbr_cell, g_cell[{index_ranges(indices)}]", cells, um2]
+    rows = [[f"{cell}, g_cell[{index_ranges(indices)}]", cells, um2]
             for (cells, um2), indices in kinds.items()]
-    shared = [s for n, s in modules.items()
-              if unit_of(n) == "mlb_wbr" and not n.startswith("mlb_wbr_cell$")]
+    shared = [s for n, s in modules.items() if unit_of(n) == wrapper and not n.startswith(f"{cell}$")]
     rows.append([f"shared controls, once per {count} cells",
                  sum(s["cells"] for s in shared), area(sum(s["area"] for s in shared))])
-    wbr_flat = flat["noedt32"]["mlb_wbr"]
-    rows.append([f"flat mlb_wbr divided by {count}", round(wbr_flat["cells"] / count, 2),
+    wbr_flat = flat[first][wrapper]
+    rows.append([f"flat {wrapper} divided by {count}", round(wbr_flat["cells"] / count, 2),
                  area(wbr_flat["area"] / count)])
-    print("Boundary cell (hier_noedt32, flat_noedt32)")
+    print(f"Boundary cell (hier_{first}, flat_{first})")
     print(table(["Item", "Cells", "um2"], rows))
     print()
 
     # timing
+    clocks = report["clocks"]
     rows = []
     paths = []
-    for variant in ("noedt32", "noedt64", "default"):
+    for variant in names:
         sta = read_sta(work / f"flat_{variant}.sta.log")
         worst = {p["group"]: p for p in sta["groups"]}
         reg = {p["group"]: p for p in sta["reg2reg"]}
@@ -293,10 +315,9 @@ def main():
         def slack(group, source):
             return source[group]["slack"] if group in source else "-"
 
-        rows.append([f"flat_{variant}", slack("clk", worst), slack("clk", reg),
-                     slack("WRCK", worst), slack("WRCK", reg),
-                     slack("asynchronous", worst), sta["tns"], sta["hold"]])
-        for group in ("clk", "WRCK"):
+        rows.append([f"flat_{variant}"] + [slack(group, source) for group in clocks for source in (worst, reg)]
+                    + [slack("asynchronous", worst), sta["tns"], sta["hold"]])
+        for group in clocks:
             for kind, source in (("worst", worst), ("reg to reg", reg)):
                 if group in source:
                     p = source[group]
@@ -304,13 +325,13 @@ def main():
                                   p["levels"], p["arrival"], p["slack"]])
         if sta["setup"] < 0:
             failed = True
-        extra = sorted({u for u in sta["unconstrained"] if u != "core_clk"})
+        extra = sorted(set(sta["unconstrained"]) - sta["clock sources"])
         if extra:
             print(f"flat_{variant}: unconstrained {' '.join(extra)}")
             failed = True
     print("Worst slack after synthesis, ps (setup at WC, hold at BC with ideal clocks)")
-    print(table(["Build", "clk", "clk reg", "WRCK", "WRCK reg", "WRSTN recovery",
-                 "TNS", "Hold"], rows))
+    print(table(["Build"] + [f"{group}{kind}" for group in clocks for kind in ("", " reg")]
+                + [report["reset"], "TNS", "Hold"], rows))
     print()
     print("Worst setup paths at WC, ps")
     print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Cells", "Arrival",
@@ -320,41 +341,9 @@ def main():
 
 
 # =============================================================================
-# Scan network node
+# Area budget per unit
 # =============================================================================
-SN_TOP = "mlb_sn_top"
-SN_NICKNAME = "mlb_sn"
-SN_UNITS = {
-    "u_bridge": "mlb_sn_bridge",
-    "u_link": "mlb_sn_link",
-    "u_regs": "mlb_sn_regs",
-    "u_scan": "mlb_sn_scan",
-    "u_occ": "mlb_sn_occ",
-    "u_seq": "mlb_mbist_seq",
-    "u_collar": "mlb_mbist_collar",
-    "u_bira": "mlb_mbist_bira",
-    "u_repair": "mlb_mbist_repair",
-}
-SN_BUILDS = {
-    "default": "defaults",
-    "ch32": "NUM_CHANNELS = 32",
-    "bus32": "BUS_WIDTH = 32",
-    "async": "IN_ASYNC = 1",
-}
-
-# Area budget of the default build, cells
-SN_BUDGET = (
-    ("mlb_sn_regs", ("mlb_sn_regs",), 1000),
-    ("mlb_mbist_bira", ("mlb_mbist_bira",), 900),
-    ("mlb_mbist_seq", ("mlb_mbist_seq",), 600),
-    ("mlb_mbist_collar, two", ("mlb_mbist_collar",), 400),
-    ("mlb_sn_scan and mlb_sn_occ", ("mlb_sn_scan", "mlb_sn_occ"), 400),
-    ("mlb_sn_link", ("mlb_sn_link",), 250),
-    ("mlb_mbist_repair", ("mlb_mbist_repair",), 400),
-)
-SN_BUDGET_TOTAL = 3950
-
-SN_PATH_KINDS = (
+PATH_KINDS = (
     ("worst register to register", "reg to reg"),
     ("worst input to register", "in to reg"),
     ("worst register to output", "reg to out"),
@@ -363,17 +352,16 @@ SN_PATH_KINDS = (
 PIN_LINE = re.compile(r"^\s+(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+ [v^] (\S+) \((\S+)\)$", re.M)
 
 
-def sn_unit_of(instance):
+def first_unit_of(instance):
     """Unit of a module or cell, from the first unit instance on its path."""
     for part in instance_path(instance).split("."):
         if part.startswith("u_"):
-            return SN_UNITS.get(part, TOP_ROW)
+            return UNITS.get(part, TOP_ROW)
     return TOP_ROW
 
 
-def sn_totals(work, variant):
-    modules = read_stat(stat_path(work, variant, SN_NICKNAME), SN_TOP)
-    return unit_totals(modules, sn_unit_of)
+def budget_totals(work, variant):
+    return unit_totals(read_stat(stat_path(work, variant)), first_unit_of)
 
 
 def path_units(block):
@@ -382,7 +370,7 @@ def path_units(block):
     for pin, kind in PIN_LINE.findall(block):
         if kind in ("in", "out"):
             continue
-        unit = sn_unit_of(pin.split("/", 1)[0])
+        unit = first_unit_of(pin.split("/", 1)[0])
         if not units or units[-1] != unit:
             units.append(unit)
     return units
@@ -392,15 +380,15 @@ def path_blocks(text):
     return ["Startpoint: " + block for block in text.split("Startpoint: ")[1:]]
 
 
-def sn_sta(work, variant):
+def budget_sta(work, variant):
     path = work / f"{variant}.sta.log"
     sta = read_sta(path)
     sections = sta["sections"]
-    for needed in [t for t, _ in SN_PATH_KINDS] + ["failing endpoints", "failing paths"]:
+    for needed in [t for t, _ in PATH_KINDS] + ["failing endpoints", "failing paths"]:
         if needed not in sections:
             sys.exit(f"{path} has no '{needed}' section, timing did not finish")
     sta["kinds"] = {}
-    for title, kind in SN_PATH_KINDS:
+    for title, kind in PATH_KINDS:
         blocks = path_blocks(sections[title])
         sta["kinds"][kind] = [dict(p, units=path_units(b))
                               for p, b in zip(read_paths(sections[title]), blocks)]
@@ -409,11 +397,13 @@ def sn_sta(work, variant):
     return sta
 
 
-def sn_report(work, limit):
-    print("mlb_sn_top from rtl/mlb_sn.f, measured by make synth (scripts/synth.sh sn)")
+def budget_report(work, report):
+    limit, clocks = report["limit"], report["clocks"]
+    builds = {b["name"]: b["label"] for b in report["builds"]}
+    print(f"{TOP}, measured by make synth")
     print()
-    hier = {b: sn_totals(work, f"hier_{b}") for b in SN_BUILDS}
-    flat = {b: sn_totals(work, f"flat_{b}") for b in SN_BUILDS}
+    hier = {b: budget_totals(work, f"hier_{b}") for b in builds}
+    flat = {b: budget_totals(work, f"flat_{b}") for b in builds}
     failed = False
 
     # per unit against the budget
@@ -423,34 +413,35 @@ def sn_report(work, limit):
 
     rows = []
     counted = set()
-    for label, units, budget in SN_BUDGET:
+    for entry in report["budget"]:
+        label, units, budget = entry["label"], entry["units"], entry["cells"]
         counted.update(units)
         default = cells("default", units)
         um2 = sum(hier["default"][u]["area"] for u in units if u in hier["default"])
         flops = sum(hier["default"][u]["flops"] for u in units if u in hier["default"])
         state = "over" if default == "-" or default > budget else "within"
         rows.append([label, budget, default, area(um2), flops, state]
-                    + [cells(b, units) for b in list(SN_BUILDS)[1:]])
+                    + [cells(b, units) for b in list(builds)[1:]])
     others = sorted(set().union(*hier.values()) - counted - {TOP_ROW}) + [TOP_ROW]
     for unit in others:
         stat = hier["default"].get(unit)
         rows.append([unit, "-", stat["cells"] if stat else "-",
                      area(stat["area"]) if stat else "-", stat["flops"] if stat else "-", "-"]
-                    + [cells(b, (unit,)) for b in list(SN_BUILDS)[1:]])
+                    + [cells(b, (unit,)) for b in list(builds)[1:]])
     total = sum(r["cells"] for r in hier["default"].values())
-    rows.append(["node", SN_BUDGET_TOTAL, total,
+    rows.append(["total", report["total"], total,
                  area(sum(r["area"] for r in hier["default"].values())),
                  sum(r["flops"] for r in hier["default"].values()),
-                 "over" if total > SN_BUDGET_TOTAL else "within"]
-                + [sum(r["cells"] for r in hier[b].values()) for b in list(SN_BUILDS)[1:]])
+                 "over" if total > report["total"] else "within"]
+                + [sum(r["cells"] for r in hier[b].values()) for b in list(builds)[1:]])
     print("Cells per unit against the area budget, hierarchical builds (hier_*)")
     print(table(["Unit", "Budget", "Default", "um2", "Flops", "Check"]
-                + list(SN_BUILDS.values())[1:], rows))
+                + list(builds.values())[1:], rows))
     print()
 
     # totals
     rows = []
-    for build, label in SN_BUILDS.items():
+    for build, label in builds.items():
         flat_cells = sum(r["cells"] for r in flat[build].values())
         hier_cells = sum(r["cells"] for r in hier[build].values())
         verdict = "-"
@@ -461,10 +452,21 @@ def sn_report(work, limit):
                      sum(r["buffers"] for r in flat[build].values()),
                      area(sum(r["area"] for r in flat[build].values())), hier_cells,
                      limit if build == "default" else "-", verdict])
-    print(f"Node total, flat (flat_*) and hierarchical (hier_*), limit {limit} for the default build")
+    print(f"Total, flat (flat_*) and hierarchical (hier_*), limit {limit} for the default build")
     print(table(["Build", "Flat cells", "Buffers", "Flat um2", "Hier cells", "Limit", "Target"],
                 rows))
     print()
+
+    # macros outside the counts
+    if LEFT_OUT:
+        rows = []
+        for build in builds:
+            for unit, row in sorted(hier[build].items()):
+                for kind, (number, um2) in sorted(row["left_out"].items()):
+                    rows.append([f"hier_{build}", unit, kind, number, area(um2)])
+        print("Macros left out of every count above, hierarchical builds")
+        print(table(["Build", "Unit", "Macro", "Cells", "um2"], rows) if rows else "none")
+        print()
 
     # timing
     slacks = []
@@ -472,15 +474,14 @@ def sn_report(work, limit):
     units = []
     failing = []
     unconstrained = []
-    for build in SN_BUILDS:
+    for build in builds:
         for kind in ("flat", "hier"):
             variant = f"{kind}_{build}"
-            sta = sn_sta(work, variant)
+            sta = budget_sta(work, variant)
             worst = {p["group"]: p["slack"] for p in sta["groups"]}
             reg = {p["group"]: p["slack"] for p in sta["reg2reg"]}
-            slacks.append([variant, worst.get("clk", "-"), reg.get("clk", "-"),
-                           worst.get("sn_in_clk", "-"), reg.get("sn_in_clk", "-"),
-                           sta["setup"], sta["tns"], sta["failing count"], sta["hold"]])
+            slacks.append([variant] + [source.get(clock, "-") for clock in clocks for source in (worst, reg)]
+                          + [sta["setup"], sta["tns"], sta["failing count"], sta["hold"]])
             for label, found in sta["kinds"].items():
                 for p in found:
                     row = [variant, p["group"], label, p["start"], p["end"]]
@@ -491,12 +492,12 @@ def sn_report(work, limit):
             if kind == "flat" and sta["setup"] < 0:
                 failed = True
             failing += [(variant, block) for block in sta["failing"]]
-            extra = sorted({u for u in sta["unconstrained"] if u != "core_clk"})
+            extra = sorted(set(sta["unconstrained"]) - sta["clock sources"])
             unconstrained.append([variant, " ".join(extra) or "none"])
             failed |= bool(extra)
     print("Worst slack after synthesis, ps (setup at WC, hold at BC with ideal clocks)")
-    print(table(["Build", "clk", "clk reg", "sn_in_clk", "sn_in_clk reg", "Setup", "TNS",
-                 "Failing", "Hold"], slacks))
+    print(table(["Build"] + [f"{clock}{kind}" for clock in clocks for kind in ("", " reg")]
+                + ["Setup", "TNS", "Failing", "Hold"], slacks))
     print()
     print("Worst setup paths at WC per kind, flat builds, ps")
     print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Cells", "Arrival", "Slack"],
@@ -505,7 +506,7 @@ def sn_report(work, limit):
     print("Units on the worst setup paths, hierarchical builds, ps")
     print(table(["Build", "Clock", "Kind", "Startpoint", "Endpoint", "Units", "Slack"], units))
     print()
-    print("Unconstrained endpoints and ports from check_setup, core_clk excepted")
+    print("Unconstrained endpoints and ports from check_setup, clock outputs excepted")
     print(table(["Build", "Unconstrained"], unconstrained))
     print()
     if failing:

@@ -6,9 +6,11 @@
 # Sources
 # -----------------------------------------------------------------------------
 # The file list is repository-relative. The ASAP7 clock gate replaces the
-# behavioral latch-and-AND wrapper, which the flow would build from a latch.
+# behavioral latch-and-AND wrapper, which the flow would build from a latch,
+# and the RAM wrapper's synthesis view places the PDK's macro.
 MLB_RTL_FILES     := $(shell grep -v '^\s*\(//\|#\|$$\)' $(MLB_FILE_LIST))
-export VERILOG_FILES = $(addprefix $(MLB_HOME)/,$(patsubst rtl/mlb_clock_gate.sv,syn/mlb_clock_gate_asap7.sv,$(MLB_RTL_FILES)))
+MLB_SYN_FILES     := $(patsubst rtl/mlb_clock_gate.sv,syn/mlb_clock_gate_asap7.sv,$(MLB_RTL_FILES))
+export VERILOG_FILES = $(addprefix $(MLB_HOME)/,$(patsubst rtl/mlb_ram_sp.sv,syn/mlb_ram_sp_asap7.sv,$(MLB_SYN_FILES)))
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -18,6 +18,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 BUILD = ROOT / "build" / "tests"
+sys.path.append(str(ROOT / "scripts"))
+
+import jobs  # noqa: E402
 
 # =============================================================================
 # Configurations
@@ -113,6 +116,8 @@ WAIVERS = {
     "SYMRSVDWORD": "signal named like a C++ library function",
 }
 
+TEST_TIMEOUT_S = 600
+
 HARNESS_PARAMETERS = ("NUM_CHAINS", "MAX_CHAIN_LENGTH", "CHAIN_LENGTH", "WIDTH", "NUM_FUNC_IN", "NUM_FUNC_OUT",
                       "PAR_PORT_EN", "WINDOW_SIG_EN", "EDT_EN")
 
@@ -176,7 +181,7 @@ def build(runner, name):
     )
 
 
-def run_test(runner, name, test):
+def simulate(runner, name, test):
     params = CONFIGS[name]
     seed = zlib.crc32(f"{name}:{test}".encode()) & 0x7FFFFFFF
     test_dir = BUILD / name / test
@@ -221,6 +226,52 @@ def run_test(runner, name, test):
 
 
 # =============================================================================
+# Parallel runs
+# =============================================================================
+
+def setup_environment():
+    sys.path.insert(0, str(HERE))
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
+    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
+
+
+def plan(configs=None, tests=None, modules=None):
+    """(module, test) entries of each configuration, in the order they are listed."""
+    found = {}
+    for name in configs or list(CONFIGS):
+        entries = [(TEST_MODULES.get(test, "test_top"), test) for test in TESTS.get(name, [])
+                   if (not tests or test in tests)]
+        entries = [entry for entry in entries if not modules or entry[0] in modules]
+        if entries:
+            found[name] = entries
+    return found
+
+
+def simulator(name):
+    return SIMULATORS.get(name, "verilator")
+
+
+def build_config(name):
+    (BUILD / name).mkdir(parents=True, exist_ok=True)
+    build(get_runner(simulator(name)), name)
+
+
+def worker(name, module, test):
+    """Runs one test in this process; the parent enforces the time limit."""
+    simulate(get_runner(simulator(name)), name, test)
+
+
+def run_test(name, module, test):
+    command = [sys.executable, str(Path(__file__).resolve()), "--build-dir", str(BUILD), "--worker", name, module,
+               test]
+    return jobs.run_worker(command, BUILD / name / test / "results.xml", test, TEST_TIMEOUT_S)
+
+
+def known_issue(name, test):
+    return KNOWN_ISSUES.get((name, test))
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -228,34 +279,24 @@ def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests")
     parser.add_argument("--config", action="append", choices=sorted(CONFIGS), help="configuration to run")
     parser.add_argument("--test", action="append", help="test name to run")
+    parser.add_argument("--module", action="append", help="test module to run")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    parser.add_argument("--jobs", type=int, help="builds and tests run at once (default: the job slots)")
+    parser.add_argument("--build-dir", type=Path, help="build folder instead of build/tests")
+    parser.add_argument("--worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
     args = parser.parse_args()
 
-    sys.path.insert(0, str(HERE))
-    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
-    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
+    global BUILD
+    if args.build_dir:
+        BUILD = args.build_dir.resolve()
+    if args.jobs:
+        os.environ["JOBS"] = str(args.jobs)
+    setup_environment()
+    if args.worker:
+        worker(*args.worker)
+        return 0
 
-    configs = args.config or list(CONFIGS)
-    rows = []
-    for name in configs:
-        tests = [t for t in TESTS[name] if not args.test or t in args.test]
-        if not tests:
-            continue
-        runner = get_runner(SIMULATORS.get(name, "verilator"))
-        if not args.no_build:
-            started = time.monotonic()
-            (BUILD / name).mkdir(parents=True, exist_ok=True)
-            try:
-                build(runner, name)
-            except Exception as error:
-                for test in tests:
-                    rows.append((name, test, "ERROR", 0.0, f"build failed: {error}"))
-                continue
-            print(f"built {name} in {time.monotonic() - started:.0f} s", flush=True)
-        for test in tests:
-            verdict, elapsed, message = run_test(runner, name, test)
-            rows.append((name, test, verdict, elapsed, message))
-            print(f"{verdict:5} {name:8} {test} ({elapsed:.1f} s)", flush=True)
+    rows = jobs.run_plan(plan(args.config, args.test, args.module), build_config, run_test, args.no_build)
 
     print()
     print(f"{'Config':8}  {'Test':34}  {'Result':6}  {'Time':>7}")

@@ -12,17 +12,15 @@ import argparse
 import ast
 import json
 import os
-import signal
-import subprocess
 import sys
-import time
-import xml.etree.ElementTree as ElementTree
 import zlib
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "scripts"))
+import jobs  # noqa: E402
+
 BUILD = ROOT / "build" / "ls_tests"
 TOPLEVEL = "mlb_ls_tb_top"
 KNOWN_FAILURES = HERE / "known_failures.txt"
@@ -181,42 +179,9 @@ def worker(name, module, test):
     )
 
 
-def verdict_of(results, test, returncode, stderr):
-    if not results.exists():
-        last = (stderr or "").strip().splitlines()[-1:] or ["no results file"]
-        return "ERROR", f"no results: {last[0]}"
-    verdict, message = "ERROR", "test not found in results"
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        if case.get("name", "").endswith(test):
-            problem = case.find("failure")
-            if problem is None:
-                problem = case.find("error")
-            if problem is None:
-                verdict, message = "PASS", ""
-            else:
-                verdict, message = "FAIL", (problem.get("message") or problem.text or "").strip()
-    if verdict == "PASS" and returncode != 0:
-        last = (stderr or "").strip().splitlines()[-1:] or [""]
-        verdict, message = "ERROR", last[0] or f"worker exit code {returncode}"
-    return verdict, message
-
-
 def run_test(name, module, test):
-    results = BUILD / name / test / "results.xml"
-    if results.exists():
-        results.unlink()
-    started = time.monotonic()
     command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, module, test]
-    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True,
-                               stdin=subprocess.DEVNULL, start_new_session=True)
-    try:
-        _, stderr = process.communicate(timeout=TEST_TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "ERROR", time.monotonic() - started, f"timed out after {TEST_TIMEOUT_S} s"
-    verdict, message = verdict_of(results, test, process.returncode, stderr)
-    return verdict, time.monotonic() - started, message
+    return jobs.run_worker(command, BUILD / name / test / "results.xml", test, TEST_TIMEOUT_S)
 
 
 def figures(name, test):
@@ -273,47 +238,6 @@ def known_issue(name, test):
 
 
 # =============================================================================
-# Parallel run
-# =============================================================================
-
-def run_plan(selected, jobs, no_build):
-    """Builds every configuration and starts its tests as soon as its build is done."""
-    results = {}
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        def build_one(name):
-            if no_build:
-                return None
-            started = time.monotonic()
-            try:
-                build_config(name)
-            except Exception as error:  # a failed build fails every test of it
-                text = str(error).splitlines()[0] if str(error) else type(error).__name__
-                print(f"build of {name} failed: {text}", flush=True)
-                return f"build failed: {text}"
-            print(f"built {name} in {time.monotonic() - started:.0f} s", flush=True)
-            return None
-
-        def test_one(name, module, test):
-            verdict, elapsed, message = run_test(name, module, test)
-            print(f"{verdict:5} {name:8} {test} ({elapsed:.1f} s)", flush=True)
-            return verdict, elapsed, message
-
-        pending = []
-        builds = {pool.submit(build_one, name): name for name in selected}
-        for future in as_completed(builds):
-            name = builds[future]
-            error = future.result()
-            for module, test in selected[name]:
-                if error:
-                    results[name, test] = ("ERROR", 0.0, error)
-                else:
-                    pending.append(((name, test), pool.submit(test_one, name, module, test)))
-        for key, future in pending:
-            results[key] = future.result()
-    return [(name, test, *results[name, test]) for name, entries in selected.items() for _, test in entries]
-
-
-# =============================================================================
 # Main
 # =============================================================================
 
@@ -324,7 +248,7 @@ def main():
     parser.add_argument("--test", action="append", help="test name to run")
     parser.add_argument("--module", action="append", help="test module to run")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
-    parser.add_argument("--jobs", type=int, help="builds and tests run at once (default: the cores)")
+    parser.add_argument("--jobs", type=int, help="builds and tests run at once (default: the job slots)")
     parser.add_argument("--build-dir", type=Path, help="build folder instead of build/ls_tests")
     parser.add_argument("--design-list", type=Path, default=DESIGN_LIST, help="design file list")
     parser.add_argument("--checker-list", type=Path, default=CHECKER_LIST, help="checker file list")
@@ -339,6 +263,8 @@ def main():
         os.environ["LS_BUILD_DIR"] = str(BUILD)
     elif os.environ.get("LS_BUILD_DIR"):
         BUILD = Path(os.environ["LS_BUILD_DIR"])
+    if args.jobs:
+        os.environ["JOBS"] = str(args.jobs)
 
     if args.worker:
         worker(*args.worker)
@@ -355,8 +281,7 @@ def main():
                 print(f"{name:8} {module:20} {test}")
         return 0
 
-    jobs = args.jobs or int(os.environ.get("JOBS", "0")) or len(os.sched_getaffinity(0))
-    rows = run_plan(selected, jobs, args.no_build)
+    rows = jobs.run_plan(selected, build_config, run_test, args.no_build)
 
     print()
     print(f"{'Config':8}  {'Test':40}  {'Result':6}  {'Time':>7}")

@@ -14,13 +14,8 @@ import argparse
 import ast
 import json
 import os
-import signal
-import subprocess
 import sys
-import time
-import xml.etree.ElementTree as ElementTree
 import zlib
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -28,6 +23,12 @@ ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "sn_top"
 TOPLEVEL = "mlb_sn_tb_top"
 KNOWN_FAILURES = HERE / "known_failures.txt"
+MEM_MODEL = HERE.parent / "tb" / "mlb_sn_tb_mem.sv"
+DESIGN_LIST = ROOT / "rtl" / "mlb_sn.f"
+CHECKER_LIST = ROOT / "rtl" / "mlb_sn_sva.f"
+sys.path.append(str(ROOT / "scripts"))
+
+import jobs  # noqa: E402
 
 # =============================================================================
 # Configurations
@@ -148,9 +149,9 @@ def known_reason(known, config, test):
 # Build and run
 # =============================================================================
 
-def get_runner():
+def get_runner(simulator="verilator"):
     from cocotb_tools.runner import get_runner as cocotb_runner
-    return cocotb_runner("verilator")
+    return cocotb_runner(simulator)
 
 
 def build(name, mem_model, design_list, checker_list):
@@ -195,33 +196,49 @@ def worker(name, module, test):
 
 
 def run_test(name, module, test):
-    test_dir = BUILD / name / test
-    results = test_dir / "results.xml"
-    started = time.monotonic()
     command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, module, test]
-    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True,
-                               start_new_session=True)
-    try:
-        _, stderr = process.communicate(timeout=TEST_TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "ERROR", time.monotonic() - started, f"timed out after {TEST_TIMEOUT_S} s"
-    elapsed = time.monotonic() - started
-    if not results.exists():
-        tail = (stderr or "").strip().splitlines()[-1:] or ["no results file"]
-        return "ERROR", elapsed, f"no results: {tail[0]}"
-    verdict, message = "ERROR", "test not found in results"
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        if case.get("name", "").endswith(test):
-            failure = case.find("failure")
-            error = case.find("error")
-            if failure is None and error is None:
-                verdict, message = "PASS", ""
-            else:
-                node = failure if failure is not None else error
-                verdict, message = "FAIL", (node.get("message") or node.text or "").strip()
-    return verdict, elapsed, message
+    return jobs.run_worker(command, BUILD / name / test / "results.xml", test, TEST_TIMEOUT_S)
+
+
+# =============================================================================
+# Interface shared with the other top-level runner
+# =============================================================================
+
+def setup_environment():
+    sys.path.insert(0, str(HERE))
+    paths = [HERE, HERE.parent / "model", ROOT / "dv" / "model"]
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(p) for p in paths] + [os.environ.get("PYTHONPATH", "")])
+    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
+    os.environ.setdefault("TMPDIR", "/tmp")
+
+
+def plan(configs=None, tests=None, modules=None):
+    """(module, test) entries of each configuration; a configuration no module names runs nothing."""
+    found = {}
+    for module, test, names in discover():
+        if tests and test not in tests:
+            continue
+        if modules and module not in modules:
+            continue
+        for name in names:
+            if not configs or name in configs:
+                found.setdefault(name, []).append((module, test))
+    return found
+
+
+def simulator(name):
+    return "verilator"
+
+
+def build_config(name):
+    if name not in CONFIGS:
+        raise RuntimeError(f"configuration {name} does not exist in this tree")
+    (BUILD / name).mkdir(parents=True, exist_ok=True)
+    build(name, MEM_MODEL, DESIGN_LIST, CHECKER_LIST)
+
+
+def known_issue(name, test):
+    return known_reason(load_known(), name, test)
 
 
 # =============================================================================
@@ -229,83 +246,51 @@ def run_test(name, module, test):
 # =============================================================================
 
 def main():
+    global BUILD, MEM_MODEL, DESIGN_LIST, CHECKER_LIST
     parser = argparse.ArgumentParser(description="Run the scan network node's network tests")
     parser.add_argument("--config", action="append", help="configuration to run")
     parser.add_argument("--test", action="append", help="test name to run")
     parser.add_argument("--module", action="append", help="test module to run")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
-    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
-    parser.add_argument("--mem-model", type=Path, default=HERE.parent / "tb" / "mlb_sn_tb_mem.sv",
-                        help="behavioural memory model source")
-    parser.add_argument("--design-list", type=Path, default=ROOT / "rtl" / "mlb_sn.f", help="design file list")
-    parser.add_argument("--checker-list", type=Path, default=ROOT / "rtl" / "mlb_sn_sva.f", help="checker file list")
+    parser.add_argument("--jobs", type=int, help="builds and tests run at once (default: the job slots)")
+    parser.add_argument("--mem-model", type=Path, default=MEM_MODEL, help="behavioural memory model source")
+    parser.add_argument("--design-list", type=Path, default=DESIGN_LIST, help="design file list")
+    parser.add_argument("--checker-list", type=Path, default=CHECKER_LIST, help="checker file list")
     parser.add_argument("--build-dir", type=Path, help="build folder instead of build/sn_top")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--worker", nargs=3, metavar=("CONFIG", "MODULE", "TEST"), help=argparse.SUPPRESS)
     args = parser.parse_args()
 
-    sys.path.insert(0, str(HERE))
-    paths = [HERE, HERE.parent / "model", ROOT / "dv" / "model"]
-    os.environ["PYTHONPATH"] = os.pathsep.join([str(p) for p in paths] + [os.environ.get("PYTHONPATH", "")])
-    os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
-    os.environ.setdefault("TMPDIR", "/tmp")
-
-    global BUILD
+    setup_environment()
+    MEM_MODEL, DESIGN_LIST, CHECKER_LIST = (path.resolve() for path in
+                                            (args.mem_model, args.design_list, args.checker_list))
     if args.build_dir:
         BUILD = args.build_dir.resolve()
         os.environ["SN_BUILD_DIR"] = str(BUILD)
     elif os.environ.get("SN_BUILD_DIR"):
         BUILD = Path(os.environ["SN_BUILD_DIR"])
+    if args.jobs:
+        os.environ["JOBS"] = str(args.jobs)
 
-    tests = discover()
     if args.worker:
+        discover()
         worker(*args.worker)
         return 0
 
+    discover()
     known = load_known()
     configs = args.config or list(CONFIGS)
     unknown = [name for name in configs if name not in CONFIGS]
     if unknown:
         parser.error(f"unknown configuration {', '.join(unknown)}")
-    plan = {}
-    for module, test, names in tests:
-        if args.test and test not in args.test:
-            continue
-        if args.module and module not in args.module:
-            continue
-        for name in names:
-            if name in configs or (not args.config and name not in CONFIGS):
-                plan.setdefault(name, []).append((module, test))
+    selected = plan(args.config, args.test, args.module)
     if args.list:
-        for name, entries in plan.items():
+        for name, entries in selected.items():
             for module, test in entries:
                 print(f"{name:8} {module:22} {test}")
         return 0
 
-    rows = []
-    for name, entries in plan.items():
-        if name not in CONFIGS:
-            for module, test in entries:
-                rows.append((name, test, "ERROR", 0.0, f"configuration {name} does not exist in this tree"))
-            continue
-        if not args.no_build:
-            started = time.monotonic()
-            (BUILD / name).mkdir(parents=True, exist_ok=True)
-            try:
-                build(name, args.mem_model.resolve(), args.design_list.resolve(), args.checker_list.resolve())
-            except Exception as error:  # a build that fails fails every test of it
-                text = str(error).splitlines()[0] if str(error) else type(error).__name__
-                for module, test in entries:
-                    rows.append((name, test, "ERROR", 0.0, f"build failed: {text}"))
-                print(f"build of {name} failed: {text}", flush=True)
-                continue
-            print(f"built {name} in {time.monotonic() - started:.0f} s", flush=True)
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [(test, pool.submit(run_test, name, module, test)) for module, test in entries]
-            for test, future in futures:
-                verdict, elapsed, message = future.result()
-                rows.append((name, test, verdict, elapsed, message))
-                print(f"{verdict:5} {name:8} {test} ({elapsed:.1f} s)", flush=True)
+    rows = jobs.run_plan(selected, build_config, run_test, args.no_build)
 
     print()
     print(f"{'Config':8}  {'Test':40}  {'Result':6}  {'Time':>7}")

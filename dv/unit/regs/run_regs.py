@@ -13,6 +13,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = REPO / "build" / "unit_regs"
+sys.path.append(str(REPO / "scripts"))
+
+import jobs  # noqa: E402
 
 SOURCES = [
     "rtl/mlb_pkg.sv",
@@ -82,21 +85,13 @@ def run(name, parameters, testcase=None):
     return get_results(Path(results))
 
 
+def run_config(name):
+    return run(name, BUILDS[name], os.environ.get("TESTCASE") or None)
+
+
 def main():
     sys.path.insert(0, str(HERE))
-    selected = sys.argv[1:] or list(BUILDS)
-    testcase = os.environ.get("TESTCASE") or None
-    failed = 0
-    for name in selected:
-        try:
-            tests, failures = run(name, BUILDS[name], testcase)
-        except RuntimeError as error:
-            print(f"{name}: {error}")
-            failed += 1
-            continue
-        print(f"{name}: {tests} tests, {failures} failed")
-        failed += failures
-    return 1 if failed else 0
+    return jobs.unit_main(__file__, BUILDS, run_config, BUILD)
 
 
 if __name__ == "__main__":

@@ -13,6 +13,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
+sys.path.append(str(ROOT / "scripts"))
+
+import jobs  # noqa: E402
 
 SOURCES = [
     RTL / "mlb_pkg.sv",
@@ -74,17 +77,13 @@ def run(name):
     return get_results(Path(results))
 
 
+def run_config(name):
+    return run(name)
+
+
 def main():
     os.environ["PATH"] = f"{Path(sys.executable).parent}:{os.environ['PATH']}"
-    names = sys.argv[1:] or list(CONFIGS)
-    total = 0
-    failed = 0
-    for name in names:
-        num_tests, num_failed = run(name)
-        total += num_tests
-        failed += num_failed
-    print(f"{total - failed} passed, {failed} failed")
-    return 1 if failed or not total else 0
+    return jobs.unit_main(__file__, CONFIGS, run_config, ROOT / "build" / "unit_wsp")
 
 
 if __name__ == "__main__":

@@ -13,6 +13,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[3]
 BUILD = REPO / "build" / "sn_unit_bira"
+sys.path.append(str(REPO / "scripts"))
+
+import jobs  # noqa: E402
 
 SOURCES = [
     "rtl/mlb_sn_pkg.sv",
@@ -105,21 +108,13 @@ def run(name, parameters, random_maps, tests):
     return get_results(Path(results))
 
 
+def run_config(name):
+    return run(name, *BUILDS[name])
+
+
 def main():
     sys.path.insert(0, str(HERE))
-    selected = sys.argv[1:] or list(BUILDS)
-    failed = 0
-    for name in selected:
-        parameters, random_maps, tests = BUILDS[name]
-        try:
-            count, failures = run(name, parameters, random_maps, tests)
-        except RuntimeError as error:
-            print(f"{name}: {error}")
-            failed += 1
-            continue
-        print(f"{name}: {count} tests, {failures} failed")
-        failed += failures
-    return 1 if failed else 0
+    return jobs.unit_main(__file__, BUILDS, run_config, BUILD)
 
 
 if __name__ == "__main__":

@@ -13,6 +13,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[3]
 BUILD = REPO / "build" / "sn_unit_bridge"
+sys.path.append(str(REPO / "scripts"))
+
+import jobs  # noqa: E402
 
 SOURCES = [
     "rtl/mlb_sn_bus_if.sv",
@@ -66,22 +69,15 @@ def run(name, parameters, tests):
     return get_results(Path(results))
 
 
+def run_config(name):
+    parameters, tests = BUILDS[name]
+    testcase = os.environ.get("TESTCASE") or None
+    return run(name, parameters, [testcase] if testcase else tests)
+
+
 def main():
     sys.path.insert(0, str(HERE))
-    selected = sys.argv[1:] or list(BUILDS)
-    testcase = os.environ.get("TESTCASE") or None
-    failed = 0
-    for name in selected:
-        parameters, tests = BUILDS[name]
-        try:
-            count, failures = run(name, parameters, [testcase] if testcase else tests)
-        except RuntimeError as error:
-            print(f"{name}: {error}")
-            failed += 1
-            continue
-        print(f"{name}: {count} tests, {failures} failed")
-        failed += failures
-    return 1 if failed else 0
+    return jobs.unit_main(__file__, BUILDS, run_config, BUILD)
 
 
 if __name__ == "__main__":
