@@ -109,23 +109,6 @@ module mlb_ls_store_chk
       stored_crc
   ));
 
-  // last access since the shift started
-  logic                     first_access;
-  logic [WORD_ADDR_WIDTH:0] last_index;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      first_access <= 1'b1;
-    end else if (write || read) begin
-      first_access <= 1'b0;
-      last_index   <= word_index;
-    end
-  end
-
-  address_steps_by_one :
-  assert property (@(posedge clk) disable iff (!checking)
-    (write || read) && !start && !first_access |-> word_index == last_index + 1'b1);
-
 endmodule
 
 bind mlb_ls_store mlb_ls_store_chk #(

@@ -759,6 +759,9 @@ class LsModel:
             else:
                 self.wait_count += 1
 
+        # a clearing write takes effect before a load in the same cycle
+        self.first_mismatch &= ~clear_first
+
         # rollback entry
         if entry:
             self.fault_pulse = True
@@ -796,7 +799,6 @@ class LsModel:
 
         if state != "RUN" or next_state != "RUN":
             self.timer = 0
-        self.first_mismatch &= ~clear_first
         self.events = (self.events & ~clear_events) | set_events
         self.group_reg = cycle.group_next
         self._state = next_state
