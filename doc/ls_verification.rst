@@ -126,4 +126,64 @@ test_ls_ckpt           a hidden upset found by the state compare; every        L
                        1 x 50 and the 64 x 1,024 build; CKPT, the timer and
                        a mismatch in one cycle; a checkpoint during a
                        self-test; the checkpoint and rollback times
+test_ls_coverage_gaps  the test-plan cover points that the modules above       none
+                       miss: refusals during a self-test and after a
+                       rollback, each EVENTS bit cleared alone and a clear
+                       meeting a set, a state difference at ROLLBACK_LIMIT
+                       0, a FIRST_MISMATCH clear meeting a mismatch event,
+                       and the saturation of the counts
 =====================  ======================================================  ==============
+
+The counts saturate only after 65,535 events, so ``test_counts_saturate``
+loads 0xFFFE into the three counts through the hierarchy and the model,
+with the assertions switched off for that cycle and the two after it.
+
+Formal proofs
+=============
+
+SymbiYosys proves the properties below at small sizes, run by
+``make formal``. Each job has a harness in ``dv/formal/ls`` that states its
+properties as immediate assertions over harness state. The store, shift and
+checkpoint harnesses run with ``multiclock on``, because their units clock
+rarely changing registers through clock gates. Every prove job is
+unbounded (abc pdr), and each file has a cover job that reaches its cover
+points, so that the proofs are not vacuous.
+
+=================  ==========================  ============================================
+Job                Sizes                       Property
+=================  ==========================  ============================================
+ls_stagger         DELAY 1, 2 and 3            checker_in, the checker's run enable, reset
+                                               and quiesce request, and the delayed main
+                                               outputs and acknowledge equal their values
+                                               exactly DELAY cycles earlier in every cycle,
+                                               reset included
+ls_cmp             SAFE_OUT 4'b0110            soc_out is main_out or the hold register,
+                                               main_out while not isolated, and SAFE_OUT
+                                               from a safe load or reset while ISOLATE
+                                               stays high
+ls_isolate         DELAY 1, 2 and 3, with the  soc_out is SAFE_OUT after reset, from a
+                   stagger and the sequencer   rollback entry or recovery fault until the
+                                               first RUN cycle, and in FATAL, and the alarm
+                                               pair is complementary
+ls_store           (NC, L) = (1, 2), (8, 5)    the current bank is never written, restore
+                   and (8, 16)                 reads come from it, a watched word of the
+                                               current bank never changes, and the bank,
+                                               valid bit and stored CRC change only at a
+                                               commit
+ls_shift           (NC, L) = (1, 2), (8, 5),   scan enable window, pulse k exactly S + 4 +
+                   (16, 2) and (64, 2), with   4k cycles after the start, exactly L pulses,
+                   the clock control, scan     WORDS writes or reads, zero pad bits, and a
+                   path and store              free stream bit in word i / 32, bit i mod 32
+ls_ckpt            (DELAY, NC, L) =            pulses and scan enable only while both run
+                   (2, 8, 2), (1, 16, 2) and   enables are low and only in CKPT_SHIFT or
+                   (3, 8, 2), every unit but   RB_RESTORE, exactly L pulses at a commit and
+                   the compare and registers   at the end of a restore, and the commit
+                                               exactly 4L + S + POST + D + 3 cycles after
+                                               the acknowledge
+=================  ==========================  ============================================
+
+The checkpoint cover job reaches a commit at step 63 and the end of a
+restore at step 117. Each proof was run once against deliberate changes in
+copies of the RTL (a checker enable from the wrong stage, no SAFE_OUT load
+in reset, a write to the current bank, a shift one frame short, non-zero pad
+bits, a stop two cycles short and others), and each change was caught.
