@@ -8,7 +8,6 @@ import os
 import re
 import select
 import signal
-import stat
 import subprocess
 import sys
 import threading
@@ -43,11 +42,12 @@ class Slots:
         self.own = threading.Lock()
         self.local = None
         auth = re.search(r"--jobserver-auth=(?:fifo:(\S+)|(\d+),(\d+))", os.environ.get("MAKEFLAGS", ""))
+        # The fifo is opened non-blocking, so that a thread that loses a token
+        # to another process goes back to checking its own slot. A pipe shared
+        # with make cannot be made non-blocking, so it is not used.
         try:
             if auth and auth[1]:
-                self.read_fd = self.write_fd = os.open(auth[1], os.O_RDWR)
-            elif auth and stat.S_ISFIFO(os.fstat(int(auth[2])).st_mode):
-                self.read_fd, self.write_fd = int(auth[2]), int(auth[3])
+                self.read_fd = self.write_fd = os.open(auth[1], os.O_RDWR | os.O_NONBLOCK)
             else:
                 raise OSError
         except OSError:
@@ -61,7 +61,12 @@ class Slots:
                 if self.local.acquire(timeout=0.2):
                     return b"+"
             elif select.select([self.read_fd], [], [], 0.2)[0]:
-                return os.read(self.read_fd, 1)
+                try:
+                    token = os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
 
     def release(self, token):
         if token is None:
