@@ -38,7 +38,11 @@ it at the output port. ``sn_in_clk`` is defined in every build, also with
 synchronizer wrapper or the bridge's Gray-coded pointers. Every input and
 output has a maximum delay of 30 % and a minimum delay of 2 % (inputs) or
 1 % (outputs) of the period, against clk, or against sn_in_clk for the
-bus inputs and sn_in_rst_n in the build with the bridge. Inputs are driven
+bus inputs and sn_in_rst_n in the build with the bridge. The one exception
+is mem_rdata, which a memory launches on clk. Its minimum and maximum
+delays are both 218 ps, the clock-to-output of rd_out in the ASAP7 fakeram
+Liberty files, which give one typical corner that the flow uses at WC and
+BC alike. Inputs are driven
 by ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF, with a fanout limit of
 32. The timing script fails on any endpoint without a constraint other
 than core_clk's sinks outside the node, and none is reported.
@@ -131,8 +135,11 @@ and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
 cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
 cores and then runs its sign-off script on the result through the flow's
 ``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
-an existing layout. The last run took 43 minutes on four cores, most of it
-in detailed routing.
+an existing layout. The last run was stopped in detailed routing by the end
+of the process that ran it, under heavy load from other builds, and was
+resumed from the routing stage with the flow's ``finish`` target, after
+which ``scripts/pnr.sh sn --check-only`` and ``scripts/netlist_sim.sh sn``
+ran on the result. Its time is therefore not given.
 
 The floorplan and placement settings come from ``syn/flow.mk`` and are the
 LBIST's, as listed below. Other layout settings are the flow's defaults
@@ -163,12 +170,12 @@ are given in the table.
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              6,965       all        pass
+signal nets routed              6,568       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           830.0 ps    0 ps       pass
-worst hold slack, WC            26.9 ps     0 ps       pass
-worst setup slack, BC           1,118.9 ps  0 ps       pass
-worst hold slack, BC            11.2 ps     0 ps       pass
+worst setup slack, WC           852.4 ps    0 ps       pass
+worst hold slack, WC            21.5 ps     0 ps       pass
+worst setup slack, BC           1,199.8 ps  0 ps       pass
+worst hold slack, BC            14.5 ps     0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -188,8 +195,8 @@ below.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew, limit 320 ps               197.6 ps   110.0 ps
-worst capacitance, pin limit 23.0 fF   7.9 fF     7.9 fF
+worst slew, limit 320 ps               193.6 ps   100.5 ps
+worst capacitance, pin limit 23.0 fF   4.7 fF     4.7 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
@@ -197,12 +204,8 @@ largest fanout, limit 32               32         32
 the check ignores it. The default build has no sinks on ``sn_in_clk``, which
 is defined so that ``sn_in_rst_n`` carries a delay.
 
-The worst setup path runs from an element register of mlb_mbist_seq
-through the engine's write data and the collar's select to
-``mem_wdata[19]``, and arrives at 1,357.5 ps against 2,187.5 ps required.
-The tightest hold path at BC runs from the core clock gate's enable flop in
-mlb_sn_occ through a chain of hold buffers to the enable pin of the gate,
-whose clock arrives later than the flop's, and has 11.2 ps of slack.
+The worst setup and hold paths of this run were not read out beyond their
+slack.
 
 Cells and area
 --------------
@@ -214,20 +217,23 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          5,805            6,838
-utilization                    45.6 %           52.1 %
-cell area                                       962.7 um2
-core                           43.0 x 42.9 um   43.0 x 42.9 um
-wire length                                     26,904 um
+cells                          5,800            6,444
+utilization                    45.8 %           50.8 %
+cell area                                       932.3 um2
+core                           43.0 x 42.7 um   43.0 x 42.7 um
+wire length                                     25,509 um
 =============================  ===============  ===============
 
-The placed count is the synthesized netlist of 5,712 cells, less the
-buffers that the flow removes at floorplan, plus 191 input and 255 output
-buffers and 59 buffers of the fanout and slew repair. Clock-tree synthesis
-and routing add 1,033 cells, 814 of them hold buffers. Of the hold buffers
-574 sit on ``mem_rdata``, because its minimum input delay (62.5 ps on clk)
-is below the clock insertion delay of the collars' read registers at BC.
-Another 68 sit on ``sn_in_data`` and 47 on ``core_scan_out``.
+Clock-tree synthesis and routing add 644 cells to the placed netlist, 422
+of them hold buffers (379 at clock-tree synthesis and 43 after global
+routing, as the flow's own log counts them). Each hold buffer was traced
+back through other hold and input buffers to the port or cell that drives
+it: 189 sit on ``mem_rdata``, 69 on ``sn_in_data`` and 46 on
+``core_scan_out``. With a minimum input delay of 2 % (62.5 ps) on
+mem_rdata, the earlier layout placed 574 of its 814 hold buffers there.
+The 189 that remain serve the slow corner, where the collars' clock
+insertion after global routing (275 ps) is larger than at BC (149 ps),
+while the memory's own clock latency is not modelled in the constraint.
 
 Gate-level simulation
 ---------------------
