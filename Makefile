@@ -12,6 +12,14 @@ export PATH := $(VBIN):$(PATH)
 export JOBS ?= $(shell nproc)
 MAKEFLAGS += -j$(JOBS) --output-sync=target
 
+# Verilator's C++ goes through ccache, so that builds of the same sources in
+# other folders (configurations, coverage builds, mutant copies) share their
+# objects. The cache lives under build/ and is keyed on paths below the root.
+export OBJCACHE := $(shell command -v ccache)
+export CCACHE_DIR := $(abspath build/ccache)
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+
 # blocks of the repository, one data file each under dv/
 BLOCKS ?= $(basename $(notdir $(wildcard dv/*.toml)))
 
