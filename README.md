@@ -1,12 +1,13 @@
 # Montbretia-LBIST
 
 Montbretia-LBIST is a repository of hand-written SystemVerilog DFT IP for
-the cores of a safety-rated SoC. It holds two blocks, each usable alone.
+the cores of a safety-rated SoC. It holds three blocks, each usable alone.
 
 | Block | Top level | State |
 |---|---|---|
 | At-speed logic BIST controller in an IEEE 1500 wrapper | `mlb_top` | release 1.0 |
-| Scan network node with memory BIST, redundancy analysis and repair | `mlb_sn_top` | in development, every unit built |
+| Scan network node with memory BIST, redundancy analysis and repair | `mlb_sn_top` | release 1.0 |
+| Lockstep and rollback subsystem with scan checkpoints | `mlb_ls_top` | in development, every unit built, no layout |
 
 ## LBIST controller
 
@@ -262,38 +263,203 @@ in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Node area, default build, flat | under 5,000 cells (plan limit) | 5,712 cells, missed | make synth |
-| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,502 cells, no unit within its budget | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,081 ps or more | make synth |
-| March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make test |
-| Top-level runs from random initial state, 11 configurations | all pass | 196 of 196 | make test |
-| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 pass, and one March engine test that needs two memories is skipped in the one-memory build | make test |
+| Node area, default build, flat | under 5,000 cells (plan limit) | 5,910 cells, missed | make synth-sn |
+| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,589 cells, no unit within its budget | make synth-sn |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,055 ps or more | make synth-sn |
+| March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
+| Top-level runs from random initial state, 11 configurations | all pass | 204 of 204 | make BLOCKS=sn test |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 198 ps against 320 ps) | make pnr |
-| Worst setup slack, WC and BC, after routing | 0 or more | +830 / +1,119 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +26.9 / +11.2 ps | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 194 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +852 / +1,200 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +21.5 / +14.5 ps | make pnr |
+| Hold buffers, total and on mem_rdata | no target | 422 and 189 (814 and 574 before mem_rdata was timed from the memory's clock-to-output) | make pnr |
 | Synthesized netlist from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | make pnr |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (911) | make coverage |
-| RTL branch coverage | at least 90 % | 100 % (335) | make coverage |
-| Test-plan cover points | all | 151 of 151 | make coverage |
-| Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing, bridge order and resets) | all proved | 4 unbounded proofs, 1 proof to 34 steps and 5 covers pass | make formal |
-| Mutants (30 rows that plant, across the nine units) | all killed or proved equivalent | 28 killed, 2 proved equivalent | make mutants |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (914) | make BLOCKS=sn coverage |
+| RTL branch coverage | at least 90 % | 100 % (340) | make BLOCKS=sn coverage |
+| Test-plan cover points | all | 151 of 151 | make BLOCKS=sn coverage |
+| Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing, bridge order and resets) | all proved | 4 unbounded proofs, 1 proof to 34 steps and 5 covers pass | make BLOCKS=sn formal |
+| Mutants (30 rows that plant, across the nine units) | all killed or proved equivalent | 28 killed, 2 proved equivalent | make BLOCKS=sn mutants |
+
+### Release 1.0
+
+Release 1.0 contains the scan network node `mlb_sn_top` with every feature
+and build option listed above: the RTL and its bound checkers, the model,
+the network testbench and unit benches, the formal jobs and the protocol
+model, the documents, the register header and the synthesis and layout
+setup. The ID register reads 0x00534E10. Bits 31:8 hold the block code
+0x00534E ("SN"), and bits 7:4 and 3:0 hold the major and minor release
+numbers, as in the LBIST controller. Software reads them through
+`MLB_SN_ID_BLOCK_MASK`, `MLB_SN_ID_MAJOR_MASK` and `MLB_SN_ID_MINOR_MASK`
+in `sw/mlb_sn_regs.h`. The node datasheet (section 6.2) defines the fields.
+
+The release differs from the earlier RTL, whose ID read 0x534E0001, as
+follows.
+
+- A disable or ABORT during the entry no longer drops quiesce_req before
+  the acknowledge. The node keeps the stop until it sees quiesce_ack, then
+  leaves the entry without stopping the core clock or switching a collar,
+  and is idle only after it has seen quiesce_ack low. A late acknowledge
+  can no longer stop the clock of a core that has not quiesced for the
+  next entry, and the integration rule that forbade one is withdrawn.
+- A core that never acknowledges keeps the node in its entry until rst_n.
+  The datasheet (section 7.1) states what STATUS then shows.
+- The ID register carries the release.
 
 ### Known issues
 
-The node is not yet released. The items below are open.
+The area target is missed. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Area over the plan's limit (5,712 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,868 cells against 900) and the March engine (1,162 against 600) remain the largest excesses, and the datasheet's features are all built. |
-| Hold buffers on mem_rdata | The 2 % minimum input delay of mem_rdata is below the collars' clock insertion at the fast corner, so the layout puts 574 of its 814 hold buffers on it. A memory output with a realistic minimum delay would need none. |
-| Core must not raise quiesce_ack after quiesce_req falls | After an abandoned entry the node returns to idle as soon as it sees quiesce_ack low, so an acknowledge still in the synchronizer could be taken by a new entry. The datasheet states this as an integration rule. |
+| Area over the plan's limit (5,910 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports, and the four-phase entry of release 1.0 added 198. The redundancy analysis (1,922 cells against 900) and the March engine (1,162 against 600) remain the largest excesses, and the datasheet's features are all built. |
+| Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners, which took its hold buffers from 574 of 814 to 189 of 422. The rest serve the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
+| A core that never acknowledges holds the node | A disable or ABORT waits for quiesce_ack, so the node leaves such an entry only at rst_n. The datasheet asks the core to answer every quiesce_req. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
 | Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
 | No bound on a second bridge handshake | After overlapping resets the bridge can run its reset handshake twice. The integration rule asks rst_n to wait for the end of the second one, for which the datasheet gives no number. |
 | Protocol model cut to bus width 16 | The Murphi model leaves out the two-word header of width 8, register values, REFUSED and CAPTURE, and runs with a two-word FIFO. |
 | Repair chain and packet writes | A repair register write that commits between two shifts of the serial chain is taken. An integration rule forbids shifting the chain while packets write repair registers. |
+
+## Lockstep and rollback subsystem
+
+The lockstep and rollback subsystem serves one pair of identical cores in
+delayed lockstep. The main core drives the SoC, and the checker core runs
+the same inputs DELAY clk cycles later. Every output of the main core,
+delayed by the same DELAY cycles, is compared with the checker's. On a
+mismatch the subsystem isolates the SoC outputs to SAFE_OUT, rolls both
+cores back to their last checkpoint and lets them run again. A checkpoint
+stops both cores at the same point of their stream and shifts every scan
+chain once around its own loop, writing the main core's state into one
+bank of a two-bank checkpoint RAM and comparing the two cores' states bit
+by bit. A second fault before the next good checkpoint, or a fault in the
+recovery itself, is fatal: both cores are held in reset and a
+complementary alarm pair tells the SoC.
+
+```
+ soc_in ------+-----------------------------------------------> main_in
+              |   +----------------+
+              +-->| mlb_ls_stagger |--> checker_in, checker_rst_n,
+ main_out --+---->| checker input  |    checker_quiesce_req
+            |     | line, main     |
+            |     | output line    |--+ main_out, DELAY cycles late
+            |     +----------------+  |
+            |     +----------------+  |
+            +---->|   mlb_ls_cmp   |<-+---------------------- checker_out
+ soc_out <--------| groups, masks, |
+                  | self-test, hold|
+                  +-------+--------+
+                          | mismatch
+ APB4, irq  +-----------+ | +------------+     +------------+
+ <--------->|mlb_ls_regs|<+>| mlb_ls_seq |---->| mlb_ls_occ |--> main_clk, checker_clk
+            +-----------+   | run, ckpt, |     | gates, SE, |--> main/checker_scan_en
+ recovery_req/ack <-------->| rollback,  |     | pulses     |
+ fault_event, alarm_p/n <---| fatal      |     +------------+
+                            +-----+------+
+                                  |
+                  +---------------v--+    +----------------+
+ main/checker  -->|   mlb_ls_scan    |<-->|  mlb_ls_store  |--> mlb_ram_sp
+ scan_out     <-->| select, compare, |    | two banks, CRC |    (one-port RAM)
+ scan_in          | CRC-32, packing  |    +----------------+
+                  +------------------+
+```
+
+### Features
+
+- Delayed lockstep with DELAY of 1 to 3 clk cycles, with no latency added to
+  main_in or soc_out while the pair runs. The checker's inputs, run enable,
+  reset and quiesce request pass one delay line, so the checker is the main
+  core DELAY cycles late also across stops, checkpoints, restores and
+  resets.
+- Grouped output compare (1 to 16 groups) with mask windows, a self-test
+  that walks every group, fault injection into any group, an output hold
+  register and SAFE_OUT isolation at most DELAY + 2 cycles after the main
+  core's first differing output.
+- Scan checkpoints by the interval timer or by command, with a quiesce
+  handshake, a bitwise state compare of both cores and a CRC-32 of the
+  stored state, into a two-bank store of whole 32-bit words padded with
+  zeros. The current bank is never written.
+- Rollback by restore from the current bank with a CRC check, or by a core
+  reset with running clocks before the first checkpoint and in the build
+  without chains, with a four-phase recovery handshake to the SoC and a
+  timeout on each of its waits.
+- Escalation by ROLLBACK_LIMIT, fatal state with both cores in reset and a
+  complementary alarm pair, an APB4 register file with refusals, sticky
+  events, saturating counts and an interrupt.
+
+### Build options
+
+The top level `mlb_ls_top` takes the parameters below.
+
+| Parameter | Range | Default |
+|---|---|---|
+| NUM_INPUTS, NUM_OUTPUTS | 1 to 1,024 | 64, 64 |
+| SAFE_OUT | one value per output bit | all zero |
+| DELAY | 1 to 3 | 2 |
+| COMPARE_GROUPS | 1 to 16 | 8 |
+| NUM_CHAINS | 0, 1, 2, 4, 8, 16, 32 or 64 | 8 |
+| CHAIN_LENGTH | 2 to 1,024 | 512 |
+| SE_SETTLE | 1 to 15 | 4 |
+
+NUM_CHAINS = 0 removes the scan path, the store and the shift logic, and
+every rollback then restarts both cores from reset. The subsystem's file
+list is `rtl/mlb_ls.f`, which also names the shared wrappers
+(`mlb_clock_gate`, `mlb_reset_sync` and the one-port RAM `mlb_ram_sp`), so
+the subsystem can be taken alone. Its checkers are listed in
+`rtl/mlb_ls_sva.f`. Software sees it through `sw/mlb_ls_regs.h`.
+
+### Documents
+
+| Document | Contents |
+|---|---|
+| doc/ls_interface.rst | ports, stagger, compare, sequences, store, registers, reset, integration rules |
+| doc/ls_design_review.rst | review findings, fixes and the tests that cover them |
+| doc/ls_verification.rst | model, testbench, test plan, formal proofs |
+| doc/ls_coverage.rst | code coverage method, figures and exclusions |
+| doc/ls_mutants.rst | mutation testing method and results |
+| doc/ls_implementation.rst | synthesis and timing results |
+
+### Measured results
+
+Every figure below was measured on the current RTL by the make target named
+in the last column. Times are in clk cycles of the default build unless a
+row says otherwise.
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,380 cells | make synth |
+| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,485 cells. mlb_ls_cmp 478 against 350, mlb_ls_seq 505 against 450, mlb_ls_occ 90 against 80 and mlb_ls_scan 354 against 350 are over, the other three within | make synth |
+| Area, NUM_CHAINS = 0, flat | none | 1,485 cells | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +887.8 ps, register to register +2,295 ps or more | make synth |
+| Worst hold slack, fast corner, after synthesis with ideal clocks | 0 or more | -2.0 ps at the RAM macro's data, address and write inputs in the default build, +36.7 ps without chains | make synth |
+| Added latency on main_in and on soc_out while the pair runs, six builds | 0 cycles | 0 and 0 | make test |
+| Main core's first differing output to SAFE_OUT and fault_event | at most DELAY + 2 | DELAY + 2 (3, 4 and 5 cycles at DELAY 1, 2 and 3) | make test |
+| Checkpoint, quiesce acknowledge to run enable | at most 4 x 512 + 2 x 4 + 2 x 2 + 16 = 2,076 | 2,062 | make test |
+| Rollback by restore, mismatch event to run enable without the SoC's waits | at most 2,084 | 2,062 | make test |
+| Checkpoint and rollback, 64 chains of 1,024 | at most 4,124 and 4,132 | 4,110 and 4,110 | make test |
+| Top-level runs from random initial state, 10 configurations | all pass | 131 of 131 | make test |
+| Scan path unit bench, 6 builds | all pass | 30 of 30 | make test |
+| Model tests | all pass | 51 of 51 | make test |
+| RTL line and branch coverage, test-plan cover points | at least 90 %, 90 %, all | 100 % of 328 lines, 100 % of 149 branches, 90 of 90 cover points | make coverage |
+| Formal proofs (stagger, isolation, store bank, shift count, checkpoint) | all proved | 17 unbounded proofs and 6 covers pass | make formal |
+| Mutants (30 rows that plant, across the seven units) | all killed or proved equivalent, at most two waived | 29 killed, 1 waived | make mutants |
+
+### Known issues
+
+The subsystem is not released. The items below are open.
+
+| Item | Reason |
+|---|---|
+| No layout | The subsystem has no layout setup yet, so `make pnr` stops on it; `make pnr BLOCKS="lbist sn"` lays out the other two. Its synthesis and timing are measured. |
+| Four units over their area budgets | mlb_ls_cmp (478 cells against 350), mlb_ls_seq (505 against 450), mlb_ls_occ (90 against 80) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp the hold register with its load select and the output multiplexer take about 256 cells, because ASAP7 has no multiplexer cell. One more pass on mlb_ls_cmp, with the hold register on a gated clock and a SAFE_OUT flag at the output, measured 419 cells and was not applied. |
+| Hold at the RAM macro's inputs after synthesis | With ideal clocks, 40 macro input pins fail hold by up to 2.0 ps at the fast corner, because they are driven straight from flops against the macro's 50 ps hold time. Hold repair in layout is expected to fix them, and no layout has been run. |
+| Plan's checkpoint and rollback times at small NUM_CHAINS | The CRC takes the zero pad at R bits per cycle, so with NUM_CHAINS of 1, 2 or 4 and a pad longer than SE_SETTLE + DELAY + 10 cycles the plan's figures are exceeded (one chain of 33 cells, SE_SETTLE 4, DELAY 2: 175 cycles against 160). The default and every build with 8 or more chains meet them. |
+| Two proved properties not restated as assertions | The checkpoint proof shows the commit exactly 4L + S + POST + D + 3 cycles after the acknowledge, and the store proof shows the words of a shift taken in address order. The bound checkers restate only the first word at address zero and the address range, and simulation checks the rest through the model's cycle-by-cycle compare. An assertion of consecutive addresses fired in the scan unit bench, which starts a shift right after a stopped one as the sequencer never does, and was removed. |
+| Self-test with a compare held at zero switches every assertion off for two cycles | The test holds one group's compare at zero with a force, which the compare's own checker would flag. Verilator's `$assertoff` on the compare unit switches off every assertion in the design, so the test does so for the two cycles around the flip only. |
+| Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays (Icarus, netlist runs) can sample their data one delta late. Verilator runs them correctly, and no Icarus or netlist run of the subsystem has been made. |
+| A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
+| Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer leaves at least five cycles between shifts. eqy cannot prove it, because it compares from states the sequencer never reaches. |
 
 ## Running
 
@@ -303,15 +469,40 @@ packages (cocotb, cocotbext-apb, galois, pytest) are pinned in
 `dv/requirements.txt` and installed into `build/venv` by the Makefile.
 kyupy 0.0.6 needs Python 3.12, so `make faultcov` creates its own venv
 under `build/faultcov` from the pins in `dv/faultcov/requirements.txt`.
+The scripts read the data files with Python 3.11 or later and take GNU
+make 4.4 or later for the shared job slots. Verilator's C++ is compiled
+through ccache (Debian's package, which `.ci/run` installs), with its cache
+under `build/ccache`, so that configurations, coverage builds and mutant
+copies of the same sources share their objects.
 
 The test command, which CI runs, is:
 
 ```
-make lint elab test coverage formal mutants
+make mutants coverage test formal lint elab
 ```
 
-Each target runs both blocks, and `make BLOCKS=sn test` runs one. Outside
-CI, `make synth` synthesizes and times both blocks, `make pnr` and
-`make faultcov` measure the LBIST, and `make model` checks the node's
+The longest targets come first, so that make starts them first.
+
+Each target runs every block, and `make BLOCKS=sn test` runs one. A block
+is named by its data file under `dv/` (`dv/lbist.toml`, `dv/sn.toml`,
+`dv/ls.toml`),
+which holds its builds, runners, configurations, coverage exclusions,
+formal jobs, mutant units and flow settings. Every script takes the block
+as its argument and reads the rest from that file, so a new block adds a
+data file and no script. Its top runner follows the interface described at
+the head of `dv/sn.toml`.
+
+Make runs `JOBS` jobs at once, one per core by default (`make JOBS=2 test`
+on a smaller machine). Every build, test, lint run, proof and mutant that a
+script starts takes one of these slots from make's jobserver, and a
+Verilator build compiles with one process, so `JOBS` bounds the whole run.
+A runner started by hand counts `JOBS` slots of its own, or one per core.
+
+Outside CI, `make synth` synthesizes and times every block, `make pnr`
+runs the layout of every block, one at a time, and simulates its
+synthesized netlist (`make pnr BLOCKS=sn` runs one block). The lockstep
+subsystem has no layout setup yet, so `make pnr` stops on it, and
+`make pnr BLOCKS="lbist sn"` lays out the other two. `make faultcov`
+measures the LBIST's fault coverage, and `make model` checks the node's
 packet protocol with rumur, which it installs from Debian's packages when
 it is missing.
