@@ -481,7 +481,10 @@ The test command, which CI runs, is:
 make mutants coverage test formal lint elab
 ```
 
-The longest targets come first, so that make starts them first.
+The longest targets come first, so that make starts them first. On a
+clean clone, `bash .ci/run` took 24 minutes on 8 cores and used 10,128
+CPU-seconds, so a 2-core machine needs at least 85 minutes. A whole run on
+2 cores has not been measured.
 
 Each target runs every block, and `make BLOCKS=sn test` runs one. A block
 is named by its data file under `dv/` (`dv/lbist.toml`, `dv/sn.toml`,
