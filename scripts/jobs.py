@@ -16,10 +16,36 @@ import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-# A Verilator build holds one slot, so it compiles with one process.
+# A Verilator build holds one slot, so it compiles with one process. A failed
+# build raises with the error lines of its log. A build that succeeds keeps its
+# executable and drops its objects and precompiled headers (about 170 MB a
+# build), which ccache gives back at once if the folder is built again.
+ERROR_LINE = re.compile(r"error|fatal|no space|killed|cannot|undefined reference", re.I)
+
+
+def error_lines(log, count=12):
+    """The last error lines of a log, else its last lines, each cut to 300 characters."""
+    text = Path(log).read_text(errors="replace").splitlines() if log and Path(log).exists() else []
+    found = [line for line in text if ERROR_LINE.search(line)] or text
+    return "\n".join("    " + line[:300] for line in found[-count:])
+
+
 try:
     import cocotb_tools.runner
+
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 1
+    _verilator_build = cocotb_tools.runner.Verilator.build
+
+    def _build(self, *args, **kwargs):
+        try:
+            _verilator_build(self, *args, **kwargs)
+        except Exception as error:
+            raise RuntimeError(f"{error}\n{error_lines(kwargs.get('log_file'))}") from error
+        for pattern in ("*.o", "*.gch", "*.a"):
+            for path in Path(self.build_dir).glob(pattern):
+                path.unlink()
+
+    cocotb_tools.runner.Verilator.build = _build
 except ImportError:
     pass
 
@@ -123,8 +149,10 @@ def run_logged(command, log, timeout, env=None):
 
 
 def tail(log, lines=30):
+    """The error lines of a log and then its last lines, each cut to 300 characters."""
     text = Path(log).read_text(errors="replace").rstrip().splitlines() if Path(log).exists() else []
-    return "\n".join("    " + line for line in text[-lines:])
+    found = [line for line in text[:-lines] if ERROR_LINE.search(line)][-lines:]
+    return "\n".join("    " + line[:300] for line in found + text[-lines:])
 
 
 def run_worker(command, results, test, timeout):
@@ -167,9 +195,9 @@ def run_plan(plan, build, run_test, no_build=False):
             if not no_build:
                 build(config)
         except Exception as error:
-            text = (str(error).splitlines() or [type(error).__name__])[0]
+            text = str(error).strip() or type(error).__name__
             print(f"build of {config} failed: {text}", flush=True)
-            return f"build failed: {text}"
+            return f"build failed: {text.splitlines()[0]}"
         if not no_build:
             print(f"built {config} in {time.monotonic() - started:.0f} s", flush=True)
         return None
