@@ -73,6 +73,14 @@ Icarus 13 does not read interface ports, so the fourstate configuration
 simulates the harness as elaborated by Yosys. That netlist turns if and
 case statements into multiplexers (section 6).
 
+The top-level runners of the three blocks share ``scripts/top_runner.py``
+for their builds, test selection, seeds and result tables. Each runner
+holds only the data of its block, which is its configurations, file lists,
+testbench, build arguments and waivers. A test that fails for a known design
+reason is listed with the reason in ``known_failures.txt`` beside its
+runner. It is reported as KNOWN and does not fail the run, but a listed test
+that passes does.
+
 Unit testbenches exist for the hardest units: ``dv/unit/seq`` (mlb_seq with
 mlb_occ, cycle-exact pattern timing, every abort phase, reload and ring),
 ``dv/unit/wsp`` (mlb_wsp with mlb_wbr, every opcode, the register-access
