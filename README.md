@@ -492,8 +492,10 @@ is named by its data file under `dv/` (`dv/lbist.toml`, `dv/sn.toml`,
 which holds its builds, runners, configurations, coverage exclusions,
 formal jobs, mutant units and flow settings. Every script takes the block
 as its argument and reads the rest from that file, so a new block adds a
-data file and no script. Its top runner follows the interface described at
-the head of `dv/sn.toml`.
+data file and a short top runner. The runner holds the block's
+configurations, file lists and testbench and leaves the rest to
+`scripts/top_runner.py`, through the interface described at the head of
+`dv/sn.toml`.
 
 Make runs `JOBS` jobs at once, one per core by default (`make JOBS=2 test`
 on a smaller machine). Every build, test, lint run, proof and mutant that a
