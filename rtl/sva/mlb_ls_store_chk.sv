@@ -85,6 +85,26 @@ module mlb_ls_store_chk
   assert property (@(posedge clk) disable iff (!checking) start |=> word_index == '0);
 
   // ==========================================================================
+  // Word order
+  // ==========================================================================
+  // position counts the accesses of the current shift and restarts at every
+  // start, whatever came before. It is one bit wider than the word address,
+  // so that an access past the last word fails even where the address wraps.
+  logic [WORD_ADDR_WIDTH:0] position;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      position <= '0;
+    end else if ((write || read) && position != '1) begin
+      position <= position + 1'b1;
+    end
+  end
+
+  words_in_address_order :
+  assert property (@(posedge clk) disable iff (!checking)
+    (write || read) |-> word_index == position && position < (WORD_ADDR_WIDTH + 1)'(WORDS));
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
   commit_only_after_checkpoint :
