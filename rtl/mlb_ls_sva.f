@@ -8,3 +8,4 @@ rtl/sva/mlb_ls_scan_chk.sv
 rtl/sva/mlb_ls_store_chk.sv
 rtl/sva/mlb_ls_seq_chk.sv
 rtl/sva/mlb_ls_regs_chk.sv
+rtl/sva/mlb_ls_ckpt_chk.sv
