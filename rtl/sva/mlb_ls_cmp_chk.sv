@@ -50,6 +50,7 @@ module mlb_ls_cmp_chk
   logic [1:0] reset_held = '0;
   logic       armed = 1'b0;
   logic       checking;
+  logic       suspended;
 
   always_ff @(posedge clk) begin
     reset_held <= {reset_held[0], !rst_n};
@@ -58,7 +59,11 @@ module mlb_ls_cmp_chk
     end
   end
 
-  assign checking = rst_n && armed;
+  // A testbench that forces the compare vector forces suspended high for
+  // those cycles, which holds off this checker's compare checks alone.
+  // $assertoff cannot do it, because Verilator ignores its scope.
+  assign suspended = 1'b0;
+  assign checking  = rst_n && armed && !suspended;
 
   // ==========================================================================
   // Reference compare

@@ -3,5 +3,7 @@
 // ============================================================================
 `verilator_config
 
-// the self-test fault case holds the compare vector through VPI
+// the self-test fault case holds the compare vector and suspends the
+// compare checker through VPI
 forceable -module "mlb_ls_cmp" -var "group_diff"
+forceable -module "mlb_ls_cmp_chk" -var "suspended"

@@ -209,17 +209,18 @@ async def test_selftest_stuck_group(dut):
     error, access = await env.command("SELFTEST", at=env.now + 2)
     assert not error, "second SELFTEST refused"
 
-    # Assertions are off from the forced cycle through the one that shows it
-    # and back on after it, because $assertoff in Verilator switches off
-    # every assertion of the design and not only the compare's.
+    # The compare checker is suspended from the forced cycle through the one
+    # that shows it, and every other checker stays on.
+    suspended = dut.u_dut.u_cmp.u_mlb_ls_cmp_chk.suspended
+
     def hold(env_, cycle):
         if cycle == access + 1 + stuck:
-            dut.compare_checks_off.value = 1
+            suspended.value = Force(1)
             compare.value = Force(0)
         elif cycle == access + 2 + stuck:
             compare.value = Release()
         elif cycle == access + 3 + stuck:
-            dut.compare_checks_off.value = 0
+            suspended.value = Release()
             return False
         return True
 
