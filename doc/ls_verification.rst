@@ -50,7 +50,7 @@ Every Verilator build starts from a random initial state
 (``--x-assign unique``, ``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with the seed a CRC-32 of the configuration
 and test names, and every bound checker of ``rtl/sva`` is compiled in with
-``--assert``. A checker arms after two reset cycles in a row, because its
+``--assert``. A checker arms after three reset samples in a row, because its
 helper flops and the synchronized reset start from random values.
 
 Configurations
@@ -187,3 +187,36 @@ restore at step 117. Each proof was run once against deliberate changes in
 copies of the RTL (a checker enable from the wrong stage, no SAFE_OUT load
 in reset, a write to the current bank, a shift one frame short, non-zero pad
 bits, a stop two cycles short and others), and each change was caught.
+
+The bound checkers restate the proved properties as concurrent assertions,
+so that they hold in every simulation and at every build size and not only
+at the proof sizes. The checkpoint time and the word order of a shift are
+restated by the assertions below.
+
+========================  ============  ========  ==============================================
+Assertion                 Bound to      Proof     Property
+========================  ============  ========  ==============================================
+checkpoint_decision_time  mlb_ls_regs   ls_ckpt   a CKPT_SHIFT cycle is the decision cycle (commit
+                                                  or state difference) exactly when it is
+                                                  4L + S + POST + D + 3 cycles after the cycle
+                                                  in which the acknowledge is seen
+checkpoint_commit_time    mlb_ls_regs   ls_ckpt   the current bank changes only at the end of
+                                                  that decision cycle
+words_in_address_order    mlb_ls_store  ls_store  the store access n of a shift, counted from
+                                                  zero at its start, is at word n of the bank,
+                                                  and n is below WORDS
+========================  ============  ========  ==============================================
+
+The checkpoint assertions are bound to the register file, because it is the
+one unit that has DELAY, CHAIN_LENGTH and SE_SETTLE among its parameters, and
+its ports carry the sequencer's state, the commit and the current bank.
+The sequencer leaves CKPT_QUIESCE only on the acknowledge, so the first
+CKPT_STOP cycle marks it. A mismatch in CKPT_STOP leaves for a rollback
+before any decision, and a reset disables both assertions.
+
+``test_selftest_stuck_group`` forces one group's compare to zero, which the
+compare unit's checker would flag. The test therefore forces that checker's
+``suspended`` signal high for the forced cycle and the one that shows it,
+which stops the compare checker alone while every other checker stays on.
+``$assertoff`` cannot be used for this, because Verilator ignores its scope
+and switches off every assertion of the design.
