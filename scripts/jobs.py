@@ -266,8 +266,9 @@ def unit_main(script, names, run_config, log_dir, timeout=3600):
 
     rows = pool_map(one, selected)
     tests, failed = sum(row[0] for row in rows), sum(row[1] for row in rows)
-    print(f"{tests - failed} passed, {failed} failed")
-    return 0 if all(row[2] for row in rows) else 1
+    broken = sum(1 for row in rows if not row[2])
+    print(f"{tests - failed} passed, {failed} failed" + (f", {broken} configurations failed" if broken else ""))
+    return 0 if not broken else 1
 
 
 # =============================================================================

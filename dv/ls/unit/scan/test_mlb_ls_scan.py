@@ -374,6 +374,11 @@ async def test_cut_short(dut):
         await bench.operation(restore=False, stop=stop)
         assert bench.store_snapshot() == snapshot, f"checkpoint stopped at cycle {stop} changed the store"
 
+        # The sequencer starts a shift only after the previous one's decision
+        # cycle, so the bench waits out the stopped one as well.
+        await bench.idle(done - stop)
+        assert bench.store_snapshot() == snapshot, f"checkpoint stopped at cycle {stop} changed the store"
+
     restored = await bench.restore(words)
     assert restored == state
 
