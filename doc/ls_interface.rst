@@ -464,7 +464,10 @@ Accesses
 --------
 
 The store sees at most one access per clk cycle. A checkpoint writes WORDS
-words in address order and a restore reads WORDS words in address order.
+words in address order and a restore reads WORDS words in address order,
+from word 0 of the bank. A shift starts only after the decision cycle of
+the one before it or after a reset, so the accesses of two shifts never
+interleave.
 Let t_k be the cycle three cycles before shift pulse k. In a checkpoint a
 word is written in the cycle after the sampling of its last slice, t_k + 1,
 and where PAD is not zero the last word is written after its pad, no later
@@ -697,4 +700,7 @@ Bound checkers assert the stagger (the checker's enable, reset, quiesce
 request and inputs equal the main core's D cycles earlier), that soc_out
 is main_out or the hold register and SAFE_OUT from every rollback entry on,
 the quiesce and recovery handshakes, that the current bank is never
-written, and that the alarm outputs are always complementary.
+written, that a checkpoint is decided exactly 4L + S + POST + D + 3 cycles
+after the acknowledge, that each shift accesses the words of its bank in
+address order from word 0, and that the alarm outputs are always
+complementary.
