@@ -68,8 +68,7 @@ WORDS        ceil(L x NC / 32), store words per bank       128
 AW           ceil(log2(WORDS)), 0 for one word             7
 R            max(1, NC / 4), CRC bits per clk cycle        2
 PAD          WORDS x 32 - L x NC, zero bits of last word   0
-PAD_CYCLES   PAD / R                                       0
-POST         max(S, PAD_CYCLES + 2)                        4
+POST         max(S, 2)                                     4
 ===========  ============================================  ====================
 
 Ports
@@ -335,11 +334,10 @@ cycles later. If the streams differed, cycle c is a rollback entry
 made current, and the rollback restores the current bank if it is valid.
 
 The checkpoint time, from the main core's acknowledge (cycle a) to its run
-enable (cycle c + 1), is 4L + S + POST + D + 4 cycles. For the default
-build that is 2,062 cycles against the plan's 4L + 2S + 2D + 16 = 2,076.
-The plan's figure holds while POST is at most S + D + 12. With NC of 1, 2
-or 4 and a pad that takes more than S + D + 10 cycles it is exceeded (NC =
-1, L = 33, S = 4, D = 2 gives 175 cycles against 160).
+enable (cycle c + 1), is 4L + S + POST + D + 4 cycles. That is at most
+4L + 2S + D + 5, within the plan's 4L + 2S + 2D + 16 in every build. For
+the default build it is 2,062 cycles against 2,076, and for NC = 1, L = 33,
+S = 4 and D = 2 it is 146 cycles against 160.
 
 A mismatch event during CKPT_QUIESCE or CKPT_STOP is a rollback entry as
 in RUN. No mismatch event is taken in CKPT_SHIFT. A checkpoint that is cut
@@ -407,9 +405,9 @@ cause TIMEOUT, otherwise the count increments.
 
 The rollback time from the mismatch event (cycle e) to the main core's run
 enable (cycle l + 1), without the SoC's acknowledge waits (x = e + 1,
-h = x + 1, l = c + 1), is 4L + S + POST + D + 4 cycles. For the default
-build that is 2,062 cycles against the plan's 4L + 2S + 2D + 24 = 2,084.
-The plan's figure holds while POST is at most S + D + 20.
+h = x + 1, l = c + 1), is 4L + S + POST + D + 4 cycles, as for a
+checkpoint. That is within the plan's 4L + 2S + 2D + 24 in every build,
+and for the default build it is 2,062 cycles against 2,084.
 
 A restored core holds the state of its checkpoint, which was taken while
 it was quiesced, and both cores resume with their quiesce request low.
@@ -452,8 +450,8 @@ bank's stream, with i = k x NC + n for shift k and chain n, is bit i mod 32
 of word floor(i / 32). Bit k x NC + n is the value of main_scan_out[n]
 sampled before shift pulse k, and is the value given to scan-in n of both
 cores at shift pulse k of a restore. The PAD bits above L x NC in the last
-word are written as zero, and a restore reads them and drops them (L3 in
-the review table).
+word are written as zero and are not part of the CRC, and a restore reads
+them and drops them (L3 in the review table).
 
 The store keeps the current bank, a valid bit for it and the stored CRC.
 After reset no bank is valid and the current bank is 0. A checkpoint
@@ -469,11 +467,11 @@ from word 0 of the bank. A shift starts only after the decision cycle of
 the one before it or after a reset, so the accesses of two shifts never
 interleave.
 Let t_k be the cycle three cycles before shift pulse k. In a checkpoint a
-word is written in the cycle after the sampling of its last slice, t_k + 1,
-and where PAD is not zero the last word is written after its pad, no later
-than cycle c - 1. In a restore a word is read in the cycle t_k of its first
-slice. With NC = 64 a slice is two words: words 2k and 2k + 1 are written
-in t_k + 1 and t_k + 2, and read in t_k and t_k + 1.
+word is written in the cycle after the sampling of its last slice, t_k + 1.
+This holds for the last word too, whose PAD bits are written as zero. In a
+restore a word is read in the cycle t_k of its first slice. With NC = 64 a
+slice is two words: words 2k and 2k + 1 are written in t_k + 1 and
+t_k + 2, and read in t_k and t_k + 1.
 
 Shift pulses
 ------------
@@ -490,13 +488,13 @@ CRC
 
 The CRC is CRC-32 with the reflected polynomial 0xEDB88320 and the
 register preset to all ones, without final inversion, taken over the
-WORDS x 32 bits of the stream in order, least significant bit of each word
-first and the pad bits included. For one bit b the register r becomes
-(r >> 1) xor 0xEDB88320 when (r xor b) is odd, and r >> 1 otherwise. The
-stored value is therefore the one's complement of the IEEE 802.3 CRC-32
-of the bank's words written as little-endian bytes. The register takes R
-bits per clk cycle. A restore takes its CRC over the words as read, pad
-bits included.
+L x NC bits of the stream in order from bit 0. The pad bits are not part of
+it. For one bit b the register r becomes (r >> 1) xor 0xEDB88320 when
+(r xor b) is odd, and r >> 1 otherwise. Where PAD is zero the stored value
+is therefore the one's complement of the IEEE 802.3 CRC-32 of the bank's
+words written as little-endian bytes. The register takes R bits per clk
+cycle. A restore takes its CRC over the same L x NC bits of the words as
+read.
 
 Registers
 =========

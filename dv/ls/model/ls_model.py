@@ -122,9 +122,8 @@ def derived_constants(num_chains, chain_length, se_settle):
     addr_bits = (words - 1).bit_length() if words > 1 else 0
     rate = max(1, num_chains // 4)
     pad = words * 32 - chain_length * num_chains
-    pad_cycles = pad // rate
-    post = max(se_settle, pad_cycles + 2)
-    return {"WORDS": words, "AW": addr_bits, "R": rate, "PAD": pad, "PAD_CYCLES": pad_cycles, "POST": post}
+    post = max(se_settle, 2)
+    return {"WORDS": words, "AW": addr_bits, "R": rate, "PAD": pad, "POST": post}
 
 
 def popcount(value):
@@ -171,7 +170,6 @@ class LsModel:
         self.addr_bits = constants["AW"]
         self.crc_rate = constants["R"]
         self.pad = constants["PAD"]
-        self.pad_cycles = constants["PAD_CYCLES"]
         self.post = constants["POST"]
         self.shift_cycles = se_settle + 4 * chain_length
         self.decide_cycle = self.shift_cycles + self.post
@@ -263,8 +261,11 @@ class LsModel:
 
     def bank_stream(self, bank):
         """Bits of a bank in stream order, pad dropped."""
+        return self._stream_bits(self.banks[bank])
+
+    def _stream_bits(self, words):
         bits = []
-        for word in self.banks[bank]:
+        for word in words:
             bits.extend((word >> i) & 1 for i in range(32))
         return bits[:self.num_chains * self.chain_length]
 
@@ -690,7 +691,7 @@ class LsModel:
                 else:
                     self.current_bank = self.write_bank
                     self.bank_valid = True
-                    self.stored_crc = crc32_words(self.banks[self.write_bank])
+                    self.stored_crc = crc32_bits(self.bank_stream(self.write_bank))
                     self.ckpt_count = min(self.ckpt_count + 1, COUNT_MAX)
                     self.rollbacks = 0
                     set_events |= EV_CKPT_DONE
@@ -730,7 +731,7 @@ class LsModel:
 
         elif state == "RB_RESTORE":
             if self.phase == self.decide_cycle:
-                if crc32_words(self.restore_words) != self.stored_crc:
+                if crc32_bits(self._stream_bits(self.restore_words)) != self.stored_crc:
                     next_state, fatal_entry = "FATAL", True
                     self.fatal_cause = CAUSE_CRC
                 else:

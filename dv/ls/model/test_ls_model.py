@@ -221,13 +221,25 @@ def first(trace, predicate, start=0):
 # =============================================================================
 
 @pytest.mark.parametrize("chains, length, settle, expected", [
-    (8, 512, 4, dict(WORDS=128, AW=7, R=2, PAD=0, PAD_CYCLES=0, POST=4)),
-    (8, 2, 4, dict(WORDS=1, AW=0, R=2, PAD=16, PAD_CYCLES=8, POST=10)),
-    (1, 50, 1, dict(WORDS=2, AW=1, R=1, PAD=14, PAD_CYCLES=14, POST=16)),
-    (64, 1024, 4, dict(WORDS=2048, AW=11, R=16, PAD=0, PAD_CYCLES=0, POST=4)),
+    (8, 512, 4, dict(WORDS=128, AW=7, R=2, PAD=0, POST=4)),
+    (8, 2, 4, dict(WORDS=1, AW=0, R=2, PAD=16, POST=4)),
+    (1, 50, 1, dict(WORDS=2, AW=1, R=1, PAD=14, POST=2)),
+    (1, 33, 4, dict(WORDS=2, AW=1, R=1, PAD=31, POST=4)),
+    (64, 1024, 4, dict(WORDS=2048, AW=11, R=16, PAD=0, POST=4)),
 ])
 def test_derived_constants(chains, length, settle, expected):
     assert derived_constants(chains, length, settle) == expected
+
+
+def test_times_within_plan():
+    """Checkpoint and rollback times of every legal build against the plan's figures."""
+    for chains in (1, 2, 4, 8, 16, 32, 64):
+        for length in range(2, 1025):
+            for settle in range(1, 16):
+                post = derived_constants(chains, length, settle)["POST"]
+                for delay in (1, 2, 3):
+                    time = 4 * length + settle + post + delay + 4
+                    assert time <= 4 * length + 2 * settle + 2 * delay + 16, (chains, length, settle, delay)
 
 
 def test_crc_against_zlib():
@@ -241,6 +253,27 @@ def test_crc_against_zlib():
 def test_crc_bit_rule():
     assert crc32_bits([1]) == (0xFFFFFFFF >> 1)
     assert crc32_bits([0]) == (0xFFFFFFFF >> 1) ^ 0xEDB88320
+
+
+def crc_by_division(bits):
+    """The same CRC as the remainder of a polynomial division, for streams
+    that are not whole bytes. The reflected register holds the mirrored
+    remainder, and the preset of all ones is its own mirror."""
+    count = len(bits)
+    message = 0
+    for bit in bits:
+        message = message << 1 | bit
+    remainder = (message << 32) ^ (0xFFFFFFFF << count)
+    while remainder.bit_length() > 32:
+        remainder ^= 0x104C11DB7 << (remainder.bit_length() - 33)
+    return int(f"{remainder:032b}"[::-1], 2)
+
+
+def test_crc_of_partial_streams():
+    rng = random.Random(9)
+    for count in (1, 7, 31, 33, 100, 1600):
+        bits = [rng.getrandbits(1) for _ in range(count)]
+        assert crc32_bits(bits) == crc_by_division(bits)
 
 
 # =============================================================================
@@ -310,6 +343,7 @@ def checkpoint(harness):
     SMALL,
     dict(SMALL, delay=1, se_settle=5),
     dict(SMALL, delay=3, num_chains=1, chain_length=20),
+    dict(SMALL, delay=2, num_chains=1, chain_length=33, se_settle=4),
 ])
 def test_checkpoint_timing(params):
     harness = pair(**params)
@@ -340,6 +374,7 @@ def test_checkpoint_timing(params):
     assert trace[c]["state"] == "CKPT_SHIFT" and trace[c + 1]["state"] == "RUN"
     assert trace[c + 1]["out"]["main_clock_enable"] == 1 and trace[c + 1]["out"]["main_quiesce_req"] == 0
     assert (c + 1) - a == 4 * length + settle + post + delay + 4
+    assert (c + 1) - a <= 4 * length + 2 * settle + 2 * delay + 16
     assert not any(r["compare_on"] for r in trace[c + 1:c + 2 + delay])
     assert harness.model.ckpt_count == 1 and harness.model.bank_valid and harness.model.current_bank == 1
 
@@ -358,7 +393,7 @@ def test_checkpoint_store_matches_core_state():
     flops = SMALL["num_chains"] * SMALL["chain_length"]
     assert stream == [(saved >> i) & 1 for i in range(flops)]
     assert trace[-1]["main_state"] == saved
-    assert harness.model.stored_crc == crc32_words(harness.model.bank_words(1))
+    assert harness.model.stored_crc == crc_by_division(stream)
 
 
 def test_checkpoint_late_event():
@@ -661,9 +696,9 @@ def test_pad_checkpoint_and_restore(chains, length, settle):
     words = harness.model.bank_words(1)
     assert len(words) == constants["WORDS"]
     assert words[-1] >> (32 - constants["PAD"]) == 0
-    data = b"".join(word.to_bytes(4, "little") for word in words)
-    assert harness.model.stored_crc == zlib.crc32(data) ^ 0xFFFFFFFF
-    stream = sum(bit << i for i, bit in enumerate(harness.model.bank_stream(1)))
+    bits = harness.model.bank_stream(1)
+    assert harness.model.stored_crc == crc_by_division(bits)
+    stream = sum(bit << i for i, bit in enumerate(bits))
     assert stream == saved
     harness.settle()
     harness.run(11)
