@@ -146,9 +146,9 @@ package mlb_ls_pkg;
   // cycles after the last shift pulse until the result is decided
   function automatic int unsigned post_cycles(int unsigned chains, int unsigned length,
                                               int unsigned settle);
-    int unsigned pad_cycles;
-    pad_cycles = pad_bits(chains, length) / crc_rate(chains);
-    return (settle > pad_cycles + 2) ? settle : pad_cycles + 2;
+    // A restore's last CRC chunk is taken in the second cycle after the
+    // last pulse whatever the geometry, so chains and length do not enter.
+    return (settle > 2) ? settle : 2;
   endfunction
 
 endpackage

@@ -28,10 +28,7 @@ module mlb_ls_scan
   // verilog_format: on
 
   logic                   capture_late;
-  logic                   real_advance;
-  logic                   tail_advance;
   logic                   advance;
-  logic                   tail;
   logic [ NUM_CHAINS-1:0] feed;
   logic [ NUM_CHAINS-1:0] checker_slice;
   logic                   slice_clk;
@@ -61,8 +58,7 @@ module mlb_ls_scan
     end
   end
 
-  assign real_advance = shift.restore ? capture_late : shift.capture;
-  assign advance      = real_advance || tail_advance;
+  assign advance = shift.restore ? capture_late : shift.capture;
 
   // tick counts the cycles since the last advance and picks the CRC chunk
   always_ff @(posedge clk) begin
@@ -79,10 +75,6 @@ module mlb_ls_scan
     end
   end
 
-  // The pad is stepped through as zero slices at the CRC rate, one every
-  // CHUNKS cycles, after the last real slice.
-  assign tail_advance = tail && (tick == LAST_CHUNK);
-
   // ==========================================================================
   // Packing and unpacking
   // ==========================================================================
@@ -91,7 +83,6 @@ module mlb_ls_scan
 
     logic [STORE_WIDTH-1:0] buffer;
     logic                   buffer_clk;
-    logic [ NUM_CHAINS-1:0] insert;
     logic                   word_start;
     logic                   word_end;
     logic                   write_pending;
@@ -115,31 +106,10 @@ module mlb_ls_scan
       assign word_end   = 1'b1;
     end
 
-    // pad slices remain after the last real one
-    if (PAD > 0) begin : g_tail
-      logic finished;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n || shift.start) begin
-          finished <= 1'b0;
-        end else if (real_advance && shift.last) begin
-          finished <= 1'b1;
-        end
-      end
-
-      // The pad waits for the end of the last frame, so that the final
-      // slice holds on scan-in through its pulse.
-      assign tail = finished && !word_start && !shift.last;
-    end else begin : g_no_tail
-      assign tail = 1'b0;
-    end
-
     // New slices enter at the top and move down, so that slice 0 of a word
     // ends in its low bits. A restore loads each word and takes from the
     // bottom. The buffer changes only on an advance, so a gated clock
     // replaces its hold mux.
-    assign insert = tail ? '0 : main_scan_out;
-
     mlb_clock_gate u_buffer_gate (
       .clk_i   (clk),
       .enable_i(advance),
@@ -150,7 +120,7 @@ module mlb_ls_scan
       if (shift.restore && word_start) begin
         buffer <= store.rdata;
       end else begin
-        buffer <= STORE_WIDTH'({insert, buffer} >> NUM_CHAINS);
+        buffer <= STORE_WIDTH'({main_scan_out, buffer} >> NUM_CHAINS);
       end
     end
 
@@ -158,13 +128,31 @@ module mlb_ls_scan
       if (!rst_n) begin
         write_pending <= 1'b0;
       end else begin
-        write_pending <= !shift.restore && advance && word_end;
+        write_pending <= !shift.restore && advance && (word_end || (PAD > 0 && shift.last));
       end
+    end
+
+    // The last word is written right after its last slice. Its slices
+    // still sit at the top of the buffer, so they are moved down by the
+    // pad, and the pad reaches the store as zeros without being shifted in.
+    if (PAD > 0) begin : g_pad
+      logic last_word;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          last_word <= 1'b0;
+        end else begin
+          last_word <= advance && shift.last;
+        end
+      end
+
+      assign store.wdata = last_word ? (buffer >> PAD) : buffer;
+    end else begin : g_no_pad
+      assign store.wdata = buffer;
     end
 
     assign store.write = write_pending;
     assign store.read  = shift.restore && shift.capture && word_start;
-    assign store.wdata = buffer;
     assign feed        = shift.restore ? buffer[NUM_CHAINS-1:0] : buffer[STORE_WIDTH-1-:NUM_CHAINS];
   end else begin : g_split
     // A slice of two words is written in the two cycles after its capture
@@ -186,7 +174,7 @@ module mlb_ls_scan
     // gated word loads
     mlb_clock_gate u_low_gate (
       .clk_i   (clk),
-      .enable_i(real_advance),
+      .enable_i(advance),
       .clk_o   (low_clk)
     );
 
@@ -204,7 +192,6 @@ module mlb_ls_scan
       high_word <= shift.restore ? store.rdata : main_scan_out[NUM_CHAINS-1:STORE_WIDTH];
     end
 
-    assign tail        = 1'b0;
     assign store.write = !shift.restore && (capture_late || capture_later);
     assign store.read  = shift.restore && (shift.capture || capture_late);
     assign store.wdata = capture_late ? low_word : high_word;

@@ -81,11 +81,7 @@ module mlb_ls_ckpt_formal
   // Expected figures
   // ==========================================================================
   // verilog_format: off
-  localparam int unsigned STREAM_BITS = CHAIN_LENGTH * NUM_CHAINS;
-  localparam int unsigned WORDS       = (STREAM_BITS + 31) / 32;
-  localparam int unsigned PAD         = WORDS * 32 - STREAM_BITS;
-  localparam int unsigned RATE        = (NUM_CHAINS / 4 > 1) ? NUM_CHAINS / 4 : 1;
-  localparam int unsigned POST        = (SE_SETTLE > PAD / RATE + 2) ? SE_SETTLE : PAD / RATE + 2;
+  localparam int unsigned POST        = (SE_SETTLE > 2) ? SE_SETTLE : 2;
 
   // cycles from the acknowledge (cycle a) to the commit (cycle c)
   localparam int unsigned CKPT_SPAN   = 4 * CHAIN_LENGTH + SE_SETTLE + POST + DELAY + 3;

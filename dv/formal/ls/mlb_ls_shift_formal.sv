@@ -53,8 +53,7 @@ module mlb_ls_shift_formal
   localparam int unsigned STREAM_BITS = CHAIN_LENGTH * NUM_CHAINS;
   localparam int unsigned WORDS       = (STREAM_BITS + 31) / 32;
   localparam int unsigned PAD         = WORDS * 32 - STREAM_BITS;
-  localparam int unsigned RATE        = (NUM_CHAINS / 4 > 1) ? NUM_CHAINS / 4 : 1;
-  localparam int unsigned POST        = (SE_SETTLE > PAD / RATE + 2) ? SE_SETTLE : PAD / RATE + 2;
+  localparam int unsigned POST        = (SE_SETTLE > 2) ? SE_SETTLE : 2;
 
   localparam int unsigned SCAN_END    = SE_SETTLE + 4 * CHAIN_LENGTH;
   localparam int unsigned DONE_AT     = SCAN_END + POST + 1;

@@ -8,6 +8,7 @@ from collections import deque
 WORD_BITS = 32
 WORD_MASK = (1 << WORD_BITS) - 1
 FRAME_CYCLES = 4
+CRC_POLY_FULL = 0x104C11DB7
 
 
 # ----------------------------------------------------------------------------
@@ -22,8 +23,7 @@ class Geometry:
         self.addr_bits = (self.words - 1).bit_length() if self.words > 1 else 0
         self.rate = max(1, chains // 4)
         self.pad = self.words * WORD_BITS - chains * length
-        self.pad_cycles = self.pad // self.rate
-        self.post = max(settle, self.pad_cycles + 2)
+        self.post = max(settle, 2)
         self.slice_mask = (1 << chains) - 1
 
     def bank_base(self, bank):
@@ -38,6 +38,19 @@ class Geometry:
 
     def done_cycle(self):
         return 1 + self.settle + FRAME_CYCLES * self.length + self.post
+
+    # A word is written in the cycle after its last slice is taken and read
+    # in the capture cycle of its first. A slice of 64 chains is two words.
+    def write_cycles(self):
+        if self.chains > WORD_BITS:
+            return [self.capture_cycle(word // 2) + 1 + word % 2 for word in range(self.words)]
+        last_slices = [min((word + 1) * WORD_BITS // self.chains, self.length) - 1 for word in range(self.words)]
+        return [self.capture_cycle(shift) + 1 for shift in last_slices]
+
+    def read_cycles(self):
+        if self.chains > WORD_BITS:
+            return [self.capture_cycle(word // 2) + word % 2 for word in range(self.words)]
+        return [self.capture_cycle(word * WORD_BITS // self.chains) for word in range(self.words)]
 
 
 # ----------------------------------------------------------------------------
@@ -69,6 +82,17 @@ def crc_of_words(words):
     complement of the IEEE CRC-32 of the words as little-endian bytes."""
     data = b"".join(word.to_bytes(4, "little") for word in words)
     return zlib.crc32(data) ^ WORD_MASK
+
+
+def crc_of_stream(stream, bits):
+    """The same CRC over the first bits of a stream, bit 0 first, as the
+    remainder of a polynomial division. The reflected register holds the
+    mirrored remainder, and the preset of all ones is its own mirror."""
+    message = int(f"{stream & ((1 << bits) - 1):0{bits}b}"[::-1], 2)
+    remainder = (message << WORD_BITS) ^ (WORD_MASK << bits)
+    while remainder.bit_length() > WORD_BITS:
+        remainder ^= CRC_POLY_FULL << (remainder.bit_length() - WORD_BITS - 1)
+    return int(f"{remainder:032b}"[::-1], 2)
 
 
 # ----------------------------------------------------------------------------

@@ -33,6 +33,8 @@ class Operation:
         self.checker_scan_in = []
         self.writes = []
         self.reads = []
+        self.write_cycles = []
+        self.read_cycles = []
         self.state_diff = None
         self.crc_ok = None
         self.crc = None
@@ -160,7 +162,12 @@ class Bench:
                 shifted = (main_in, checker_in)
             if int(self.ram.ce.value):
                 entry = (int(self.ram.addr.value), int(self.ram.wdata.value))
-                (seen.writes if int(self.ram.we.value) else seen.reads).append(entry)
+                if int(self.ram.we.value):
+                    seen.writes.append(entry)
+                    seen.write_cycles.append(cycle)
+                else:
+                    seen.reads.append(entry)
+                    seen.read_cycles.append(cycle)
             if cycle == done:
                 seen.state_diff = int(dut.state_diff.value)
                 seen.crc_ok = int(dut.crc_ok.value)
@@ -184,8 +191,11 @@ class Bench:
         main_before = self.main.state()
         checker_before = self.checker.state()
         slices = self.main.stream_slices()
-        words = ref.words_of_stream(ref.stream_of_slices(slices, NUM_CHAINS), geometry.words)
-        crc = ref.crc_of_words(words)
+        stream = ref.stream_of_slices(slices, NUM_CHAINS)
+        words = ref.words_of_stream(stream, geometry.words)
+        crc = ref.crc_of_stream(stream, NUM_CHAINS * CHAIN_LENGTH)
+        if not geometry.pad:
+            assert crc == ref.crc_of_words(words), "the two CRC references disagree"
         differs = main_before != checker_before
         bank_before, valid_before, crc_before, current_words = self.store_snapshot()
         target = 1 - bank_before
@@ -199,6 +209,8 @@ class Bench:
         addresses = [address for address, _ in seen.writes]
         expected_addresses = [geometry.bank_base(target) + index for index in range(geometry.words)]
         assert addresses == expected_addresses, f"write addresses {addresses[:8]} against {expected_addresses[:8]}"
+        assert seen.write_cycles == geometry.write_cycles(), \
+            f"write cycles {seen.write_cycles[-4:]} against {geometry.write_cycles()[-4:]}"
         data = [value for _, value in seen.writes]
         for index, (got, want) in enumerate(zip(data, words)):
             assert got == want, f"word {index} written {got:#010x}, expected {want:#010x}"
@@ -231,6 +243,8 @@ class Bench:
         addresses = [address for address, _ in seen.reads]
         expected_addresses = [geometry.bank_base(bank) + index for index in range(geometry.words)]
         assert addresses == expected_addresses, f"read addresses {addresses[:8]} against {expected_addresses[:8]}"
+        assert seen.read_cycles == geometry.read_cycles(), \
+            f"read cycles {seen.read_cycles[-4:]} against {geometry.read_cycles()[-4:]}"
         assert len(seen.main_scan_in) == CHAIN_LENGTH
         for shift, want in enumerate(expected):
             assert seen.main_scan_in[shift] == want, \
@@ -329,8 +343,8 @@ async def test_state_difference(dut):
 
 @cocotb.test()
 async def test_corrupted_bank(dut):
-    """A flipped RAM bit in the current bank fails the CRC, pad bits
-    included. A flip in the other bank does not matter."""
+    """A flipped stream bit of the current bank fails the CRC. A flipped
+    pad bit or a flip in the other bank does not matter."""
     bench = await new_bench(dut, 4)
     bench.load_state(bench.random_state())
     await bench.checkpoint()
@@ -341,15 +355,21 @@ async def test_corrupted_bank(dut):
 
     flips = [(0, 0), (geometry.words - 1, 31 - geometry.pad)]
     flips.append((bench.rng.randrange(geometry.words), bench.rng.randrange(32 - geometry.pad)))
-    if geometry.pad:
-        flips.append((geometry.words - 1, 31))
-        flips.append((geometry.words - 1, 32 - geometry.pad))
     for word, bit in flips:
         await bench.flip_ram_bit(current, word, bit)
         corrupted = list(words)
         corrupted[word] ^= 1 << bit
         await bench.restore(corrupted, crc_ok=False)
         await bench.flip_ram_bit(current, word, bit)
+
+    # the pad is dropped by the restore and left out of the CRC
+    if geometry.pad:
+        for bit in (31, 32 - geometry.pad):
+            await bench.flip_ram_bit(current, geometry.words - 1, bit)
+            padded = list(words)
+            padded[-1] ^= 1 << bit
+            await bench.restore(padded)
+            await bench.flip_ram_bit(current, geometry.words - 1, bit)
 
     await bench.flip_ram_bit(1 - current, bench.rng.randrange(geometry.words), bench.rng.randrange(32))
     await bench.restore(words)
