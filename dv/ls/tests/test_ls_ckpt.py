@@ -12,10 +12,10 @@ LS_CONFIGS = {
     "test_mismatch_in_ckpt":      ["default", "delay1", "delay3"],
     "test_mismatch_in_restore":   ["default"],
     "test_corrupted_bank":        ["default", "chain2", "chain1"],
-    "test_partial_word":          ["chain2", "chain1", "wide"],
+    "test_partial_word":          ["chain2", "chain1", "wide", "pad1", "pad2", "pad4"],
     "test_meet_in_one_cycle":     ["default"],
     "test_ckpt_during_selftest":  ["default"],
-    "test_ckpt_figures":          ["default", "wide"],
+    "test_ckpt_figures":          ["default", "wide", "chain2", "chain1", "pad1", "pad2", "pad4"],
 }
 
 WAIT = 200000
@@ -510,6 +510,7 @@ async def test_ckpt_figures(dut):
     env = LsEnv(dut)
     _, record = await begin(env)
     p = env.p
+    expected = 4 * p.length + p.settle + env.checker.model.post + p.delay + 4
     zero_lag_responder(env)
     await env.tick(20)
 
@@ -522,7 +523,8 @@ async def test_ckpt_figures(dut):
     resume = env.first(lambda s: s.main_edge and not s.main_scan_en, shift_end).cycle
     bound = 4 * p.length + 2 * p.settle + 2 * p.delay + 16
     env.figure("ckpt_time", resume - acknowledge, bound)
-    assert resume - acknowledge == p.ckpt_time
+    assert resume - acknowledge == expected, f"checkpoint time {resume - acknowledge}, expected {expected}"
+    assert resume - acknowledge <= bound, f"checkpoint time {resume - acknowledge} above the plan's {bound}"
 
     # rollback: mismatch event to run enable, the SoC answering at once
     await env.tick(50)
@@ -533,6 +535,7 @@ async def test_ckpt_figures(dut):
     resume = env.first(lambda s: s.main_edge and not s.main_scan_en, shift_end).cycle
     bound = 4 * p.length + 2 * p.settle + 2 * p.delay + 24
     env.figure("rollback_time", resume - event, bound)
-    assert resume - event == p.ckpt_time
+    assert resume - event == expected, f"rollback time {resume - event}, expected {expected}"
+    assert resume - event <= bound, f"rollback time {resume - event} above the plan's {bound}"
     assert record.restores == 1
     env.finish()
