@@ -24,7 +24,7 @@ module mlb_ls_occ
   // Shift engine
   // ==========================================================================
   if (NUM_CHAINS > 0) begin : g_engine
-    localparam int unsigned POST = post_cycles(NUM_CHAINS, CHAIN_LENGTH, SE_SETTLE);
+    localparam int unsigned POST = post_cycles(SE_SETTLE);
     localparam int unsigned SHIFT_CYCLES = FRAME_CYCLES * CHAIN_LENGTH;
     localparam int unsigned SPAN_SHIFT = (SHIFT_CYCLES > POST + 1) ? SHIFT_CYCLES : POST + 1;
     localparam int unsigned SPAN = (SPAN_SHIFT > SE_SETTLE) ? SPAN_SHIFT : SE_SETTLE;

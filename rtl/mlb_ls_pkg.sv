@@ -144,10 +144,9 @@ package mlb_ls_pkg;
   endfunction
 
   // cycles after the last shift pulse until the result is decided
-  function automatic int unsigned post_cycles(int unsigned chains, int unsigned length,
-                                              int unsigned settle);
+  function automatic int unsigned post_cycles(int unsigned settle);
     // A restore's last CRC chunk is taken in the second cycle after the
-    // last pulse whatever the geometry, so chains and length do not enter.
+    // last pulse, whatever the chains and their length.
     return (settle > 2) ? settle : 2;
   endfunction
 

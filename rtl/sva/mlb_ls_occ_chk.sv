@@ -58,7 +58,7 @@ module mlb_ls_occ_chk
   assert property (@(posedge clk) armed && !rst_n |=> main_enable);
 
   if (NUM_CHAINS > 0) begin : g_shift
-    localparam int unsigned POST = post_cycles(NUM_CHAINS, CHAIN_LENGTH, SE_SETTLE);
+    localparam int unsigned POST = post_cycles(SE_SETTLE);
     localparam int unsigned AGE_WIDTH = 16;
     localparam int unsigned AFTER_WIDTH = 8;
 
