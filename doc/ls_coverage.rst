@@ -25,9 +25,10 @@ The runs are listed below.
 Bench                       Builds and tests
 ==========================  =================================================
 ``dv/ls/unit/scan``         every build (default, c8_l2, c1_l50, c64_l1024,
-                            c1_l2 and c32_l7), every test
+                            c1_l2, c32_l7 and c2_l23), every test
 ``dv/ls/tests`` (top)       default, delay1, delay3, no_scan, short, chain2,
-                            chain1, groups16 and odd, every test of each
+                            chain1, pad1, pad2, pad4, groups16 and odd,
+                            every test of each
 ==========================  =================================================
 
 The wide configuration (64 chains of 1,024 cells) is left out to keep the
@@ -67,11 +68,12 @@ Results
 =======
 
 The table gives the figures that ``make coverage`` measured on the RTL
-committed with this datasheet, after the exclusions of section 4. Of the
-133 simulations merged, two failed in the first run. The scan bench's
-c8_l2 build stopped in ``test_cut_short`` on a store checker assertion that
-required consecutive store addresses across a shift started right after a
-stopped one, which the sequencer never does, so the assertion was removed.
+committed with this datasheet, after the exclusions of section 4. All 142
+simulations merged passed. In the first measurement, of 133 simulations,
+two failed. The scan bench's c8_l2 build stopped in ``test_cut_short`` on a
+store checker assertion that required consecutive store addresses across a
+shift started right after a stopped one, which the sequencer never does, so
+the assertion was removed.
 ``test_first_mismatch_clear_meets_event`` (section 5) failed because the
 model applied a clearing write of FIRST_MISMATCH after the load instead of
 before it, and the model was corrected. Both pass since, and the figures
@@ -114,7 +116,7 @@ File                  Line    Point and reason
 mlb_ls_pkg.sv         132     ``bank_addr_bits()``, called only for the
                               store's ``WORD_ADDR_WIDTH``
 mlb_ls_pkg.sv         137     ``crc_rate()``, called only for the scan path's
-                              ``RATE`` and in ``post_cycles()``
+                              ``RATE``
 mlb_ls_pkg.sv         147     ``post_cycles()``, called only for the clock
                               control's ``POST``
 mlb_ls_occ.sv         94      default arm of the shift engine's case, whose
@@ -172,7 +174,7 @@ Refused transfers           unmapped read and write, unaligned address,  1 (SELF
                             INJECT refused by state and by GROUP,
                             CLEAR_ROLLBACKS outside RUN, and a read of
                             COMMAND (17 points)
-EVENTS and FIRST_MISMATCH   every EVENTS bit set and cleared, a set      1 (four clears
+EVENTS and FIRST_MISMATCH   every EVENTS bit set and cleared, a set      1 (three clears
                             meeting its clearing write, irq high,        and both meets)
                             FIRST_MISMATCH loaded and kept, a clearing
                             write meeting a mismatch event (17 points)
@@ -217,6 +219,6 @@ output with the model in every cycle.
   cycle of a mismatch event, after which the register must hold the group
   of that event.
 
-A run that rebuilds every bench took 10 minutes on four job slots of a
-shared machine. When the sources are unchanged the builds are reused, and
+A run that rebuilds every bench took 14 minutes on three job slots of a
+shared machine, with the proofs running beside it. When the sources are unchanged the builds are reused, and
 the run takes under three minutes.

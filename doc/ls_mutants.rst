@@ -59,9 +59,9 @@ The table was committed with the unit's bench in every row and no test
 named. The catching test of every row was then named by reading the
 mutated line, and no row was run before that. A row may name another bench
 or build than its unit's, because a line can be built only in some builds.
-Row 8 runs in the scan unit's c8_l2 build, because the default build has
-no pad slices and there ``tail_advance`` is constant zero. Rows 5, 26 and
-30 run in the top level's no_scan build, the only one with
+Row 33 runs in the scan unit's c64_l1024 build, because its line belongs
+to the two-word store path that only NUM_CHAINS = 64 builds. Rows 5, 26
+and 30 run in the top level's no_scan build, the only one with
 NUM_CHAINS = 0.
 
 Running
@@ -86,48 +86,56 @@ The results below were measured on the current RTL. The last column names
 the check that failed first. A checker is a bound assertion module under
 ``rtl/sva/``, and a test kill is an assertion of the named test.
 
-===  ==============  =======  ================  ====================================  ============================  =======  ==========  ==================
-Id   Unit            Class    Operator          Change                                Test                          Build    Result      Seen by
-===  ==============  =======  ================  ====================================  ============================  =======  ==========  ==================
-1    mlb_ls_stagger  control  and_or_logical    ``||`` to ``&&`` in pair_stopped      test_soft_error_main          delay3   killed      mlb_ls_stagger_chk
-2    mlb_ls_cmp      data     and_or_bitwise    ``&`` to ``|`` in group_diff          test_soft_error_main          default  killed      mlb_ls_cmp_chk
-3    mlb_ls_cmp      data     xor_to_or         ``^`` to ``|`` on the acknowledge     test_soft_error_main          short    killed      mlb_ls_cmp_chk
-4    mlb_ls_occ      control  const_fill        ``'0`` to ``'1`` in shift.last        test_soft_error_main          short    killed      mlb_ls_occ_chk
-5    mlb_ls_occ      control  const_bit         scan_en high without chains           test_reset_values             no_scan  killed      mlb_ls_occ_chk
-6    mlb_ls_occ      data     off_by_one        ``tick - 2'd2``                       test_soft_error_main          short    gone        does not build
-7    mlb_ls_scan     control  const_bit         diff never set                        test_state_difference         default  killed      test
-8    mlb_ls_scan     control  drop_term         ``|| tail_advance`` removed           test_checkpoint_packing       c8_l2    killed      mlb_ls_scan_chk
-9    mlb_ls_scan     control  swap_arms         CRC select arms swapped               test_checkpoint_packing       default  gone        does not build
-10   mlb_ls_scan     control  drop_term         start no longer clears tick, live     test_cut_short                default  waived      none
-11   mlb_ls_scan     data     drop_term         start no longer presets the CRC       test_checkpoint_packing       default  killed      test
-12   mlb_ls_store    control  off_by_one        ``word + 2'd2``                       test_checkpoint_packing       default  killed      mlb_ls_store_chk
-13   mlb_ls_store    control  const_bit         valid set in reset                    test_checkpoint_packing       default  killed      mlb_ls_store_chk
-14   mlb_ls_seq      control  swap_arms         RB_RESTORE and RB_CORE_RESET swapped  test_soft_error_main          short    killed      mlb_ls_seq_chk
-15   mlb_ls_seq      control  const_bit         fault_event high in reset             test_reset_mid_checkpoint     short    killed      mlb_ls_seq_chk
-16   mlb_ls_seq      control  invert_condition  RB_RELEASE waits for ack high         test_soft_error_main          short    killed      test
-17   mlb_ls_seq      control  eq_ne             ``==`` to ``!=`` in rollback_done     test_reset_values             default  killed      test
-18   mlb_ls_seq      control  drop_negation     late on the acknowledge               test_late_quiesce             short    killed      mlb_ls_seq_chk
-19   mlb_ls_seq      data     const_bit         ``rollbacks + 1'b0``                  test_escalation_limit1        short    killed      test
-20   mlb_ls_seq      data     const_fill        rollbacks all ones in reset           test_escalation_limit1        short    killed      test
-21   mlb_ls_seq      data     const_fill        rollbacks all ones at commit, clear   test_l1_frozen_mismatch       short    killed      cycle limit
-22   mlb_ls_seq      data     const_fill        refill all ones in reset              test_reset_values             default  killed      mlb_ls_seq_chk
-23   mlb_ls_seq      data     const_fill        count all ones in reset               test_l5_selftest_meets_timer  short    killed      test
-24   mlb_ls_regs     control  drop_term         ``| events_set`` removed              test_counts_and_irq           short    killed      mlb_ls_regs_chk
-25   mlb_ls_regs     data     const_fill        unmapped read bits all ones           test_reset_values             default  killed      test
-26   mlb_ls_regs     data     const_fill        ckpt_interval all ones, no chains     test_reset_values             no_scan  killed      test
-27   mlb_ls_regs     data     const_fill        read_data starts at all ones          test_reset_values             default  killed      test
-28   mlb_ls_regs     data     const_fill        irq_enable all ones in reset          test_reset_values             default  killed      test
-29   mlb_ls_regs     data     and_or_bitwise    ``&`` to ``|`` in the read select     test_reset_values             default  killed      test
-30   mlb_ls_regs     data     const_fill        CKPT_COUNT all ones without chains    test_reset_values             no_scan  killed      mlb_ls_regs_chk
-31   mlb_ls_regs     data     const_fill        FIRST_MISMATCH all ones in reset      test_reset_values             default  killed      test
-32   mlb_ls_scan     control  invert_condition  capture_late reset inverted           test_restore_stream           default  killed      test
-===  ==============  =======  ================  ====================================  ============================  =======  ==========  ==================
+===  ==============  =======  ================  ====================================  ============================  =========  ==========  ==================
+Id   Unit            Class    Operator          Change                                Test                          Build      Result      Seen by
+===  ==============  =======  ================  ====================================  ============================  =========  ==========  ==================
+1    mlb_ls_stagger  control  and_or_logical    ``||`` to ``&&`` in pair_stopped      test_soft_error_main          delay3     killed      mlb_ls_stagger_chk
+2    mlb_ls_cmp      data     and_or_bitwise    ``&`` to ``|`` in group_diff          test_soft_error_main          default    killed      mlb_ls_cmp_chk
+3    mlb_ls_cmp      data     xor_to_or         ``^`` to ``|`` on the acknowledge     test_soft_error_main          short      killed      mlb_ls_cmp_chk
+4    mlb_ls_occ      control  const_fill        ``'0`` to ``'1`` in shift.last        test_soft_error_main          short      killed      mlb_ls_occ_chk
+5    mlb_ls_occ      control  const_bit         scan_en high without chains           test_reset_values             no_scan    killed      mlb_ls_occ_chk
+6    mlb_ls_occ      data     off_by_one        ``tick - 2'd2``                       test_soft_error_main          short      gone        does not build
+7    mlb_ls_scan     control  const_bit         diff never set                        test_state_difference         default    killed      test
+8    mlb_ls_scan     control  drop_term         ``|| tail_advance`` removed           test_checkpoint_packing       c8_l2      gone        line removed
+9    mlb_ls_scan     control  swap_arms         CRC select arms swapped               test_checkpoint_packing       default    gone        does not build
+10   mlb_ls_scan     control  drop_term         start no longer clears tick, live     test_cut_short                default    waived      none
+11   mlb_ls_scan     data     drop_term         start no longer presets the CRC       test_checkpoint_packing       default    killed      test
+12   mlb_ls_store    control  off_by_one        ``word + 2'd2``                       test_checkpoint_packing       default    killed      test
+13   mlb_ls_store    control  const_bit         valid set in reset                    test_checkpoint_packing       default    killed      mlb_ls_store_chk
+14   mlb_ls_seq      control  swap_arms         RB_RESTORE and RB_CORE_RESET swapped  test_soft_error_main          short      killed      mlb_ls_seq_chk
+15   mlb_ls_seq      control  const_bit         fault_event high in reset             test_reset_mid_checkpoint     short      killed      mlb_ls_seq_chk
+16   mlb_ls_seq      control  invert_condition  RB_RELEASE waits for ack high         test_soft_error_main          short      killed      test
+17   mlb_ls_seq      control  eq_ne             ``==`` to ``!=`` in rollback_done     test_reset_values             default    killed      test
+18   mlb_ls_seq      control  drop_negation     late on the acknowledge               test_late_quiesce             short      killed      mlb_ls_seq_chk
+19   mlb_ls_seq      data     const_bit         ``rollbacks + 1'b0``                  test_escalation_limit1        short      killed      test
+20   mlb_ls_seq      data     const_fill        rollbacks all ones in reset           test_escalation_limit1        short      killed      test
+21   mlb_ls_seq      data     const_fill        rollbacks all ones at commit, clear   test_l1_frozen_mismatch       short      killed      cycle limit
+22   mlb_ls_seq      data     const_fill        refill all ones in reset              test_reset_values             default    killed      mlb_ls_seq_chk
+23   mlb_ls_seq      data     const_fill        count all ones in reset               test_l5_selftest_meets_timer  short      killed      test
+24   mlb_ls_regs     control  drop_term         ``| events_set`` removed              test_counts_and_irq           short      killed      mlb_ls_regs_chk
+25   mlb_ls_regs     data     const_fill        unmapped read bits all ones           test_reset_values             default    killed      test
+26   mlb_ls_regs     data     const_fill        ckpt_interval all ones, no chains     test_reset_values             no_scan    killed      test
+27   mlb_ls_regs     data     const_fill        read_data starts at all ones          test_reset_values             default    killed      test
+28   mlb_ls_regs     data     const_fill        irq_enable all ones in reset          test_reset_values             default    killed      test
+29   mlb_ls_regs     data     and_or_bitwise    ``&`` to ``|`` in the read select     test_reset_values             default    killed      test
+30   mlb_ls_regs     data     const_fill        CKPT_COUNT all ones without chains    test_reset_values             no_scan    killed      mlb_ls_regs_chk
+31   mlb_ls_regs     data     const_fill        FIRST_MISMATCH all ones in reset      test_reset_values             default    killed      test
+32   mlb_ls_scan     control  invert_condition  capture_late reset inverted           test_restore_stream           default    killed      mlb_ls_scan_chk
+33   mlb_ls_scan     control  swap_arms         high_word select arms swapped         test_checkpoint_packing       c64_l1024  killed      test
+===  ==============  =======  ================  ====================================  ============================  =========  ==========  ==================
 
 Of the 30 rows that plant, 29 are killed and row 10 is waived. No row is
-proved equivalent, and no new test was needed. Fourteen rows are killed by
-a bound checker, fourteen by an assertion of the test and row 21 by the
+proved equivalent, and no new test was needed. Thirteen rows are killed by
+a bound checker, fifteen by an assertion of the test and row 21 by the
 test's limit of 20,000 cycles for the return to RUN, because the pair has
 gone to FATAL.
+
+The scan path and store rows were run again after the pad was taken out
+of the CRC. Rows 7, 11, 12, 13, 32 and 33 are killed and row 10 survives
+as before. Rows 12 and 32 are now first seen by another check than in the
+earlier run: row 12 by the test's compare of the write addresses and row
+32 by the scan path's checker, which finds too few store accesses at the
+decision.
 
 The run of the first 30 rows took 7 min 59 s of wall-clock time, baselines
 included, four rows at a time on a machine shared with other builds. A row
@@ -142,14 +150,16 @@ the wall-clock limit, so they now name tests that fail within about 60 s.
 Rows that leave the table
 =========================
 
-Rows 6 and 9 do not build, so they are kept with the state ``gone`` and
-the reason. Row 6 subtracts the two-bit constant ``2'd2`` from the tick
+Rows 6 and 9 do not build, and the line of row 8 no longer exists, so the
+three are kept with the state ``gone`` and the reason. Row 6 subtracts the two-bit constant ``2'd2`` from the tick
 counter, which is six bits wide in the short build. The top-level build
 treats Verilator's WIDTHEXPAND warning as an error, and the clock
 controller is built only there. Row 9 swaps the arms of the CRC select
 without their argument list, which leaves the function ``crc_step``
 without arguments and calls the constant ``CRC_INIT``. No tool accepts the
-line.
+line. Row 8 dropped ``tail_advance`` from the packing buffer's advance. The
+pad is no longer stepped through the buffer and the CRC, so the signal and
+the line were removed with it.
 
 ``scripts/mutants.py --block ls replace`` draws one new row for each gone
 row in the same unit and class. ``mlb_ls_occ`` has no other data line that
@@ -158,7 +168,8 @@ data lines of the block's other units, and the replacement of row 9 comes
 from the scan path's control lines. Rows 31 and 32 were drawn this way and
 committed before they were run, and both are killed. The operator that
 produced row 9 no longer swaps an arm that is followed by an argument list
-or an index.
+or an index. Row 33 replaces row 8 from the scan path's control lines. It
+was also committed before it was run, and it is killed.
 
 Survivors
 =========
@@ -167,8 +178,7 @@ Row 10 removes ``shift.start`` from the synchronous clear of ``tick`` and
 ``live`` in the scan unit. ``tick`` selects the CRC chunk, and ``live``
 opens the CRC clock gate for the NC / R cycles after each advance, at most
 four. The first advance of a shift reloads ``tick`` with zero and sets
-``live``, and the pad flag that enables ``tail_advance`` is still cleared
-by the start. The mutant therefore differs only when a start arrives while
+``live``. The mutant therefore differs only when a start arrives while
 ``live`` is still high from the previous shift.
 
 That cannot happen at the subsystem's ports. The last advance of a shift
