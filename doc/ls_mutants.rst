@@ -201,8 +201,8 @@ The row was compared with the product RTL by the command below.
        --list rtl/mlb_ls.f --param CHAIN_LENGTH=16 \
        --nomatch g_scan.u_scan.tick --nomatch g_scan.u_scan.live
 
-eqy proved 1,682 of the 1,684 partitions and failed on the CRC gate enable
-and on ``chunk``, because it compares each partition from any value of
+On the current RTL eqy proved 1,671 of the 1,673 partitions and failed on
+the CRC gate enable and on ``chunk``, because it compares each partition from any value of
 ``tick`` and ``live``, including the values that the sequencer never
 reaches. The same command for row 11, with ``crc_init`` unmatched, fails
 on the CRC gate enable and the CRC, as a row that a test kills must. The
