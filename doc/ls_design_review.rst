@@ -34,8 +34,8 @@ L2    A rollback by core reset stopped the clocks    high      The run enable is
                                                                state.                                              (no_scan build)
 L3    A state that did not fill whole store words    medium    A bank holds ceil(CHAIN_LENGTH x NUM_CHAINS / 32)   test_partial_word,
       lost its last word, so a restore shifted                 words. The last word is written padded with zeros   test_corrupted_bank (chain2,
-      stale data in with a passing CRC.                        and is part of the CRC, and the restore drops the   chain1), scan unit tests,
-                                                               pad.                                                shift-count proof (make formal)
+      stale data in with a passing CRC.                        and the restore drops the pad. The CRC covers the   chain1), scan unit tests,
+                                                               state bits of the bank, not the pad.                shift-count proof (make formal)
 L4    recovery_ack stuck high let the restore run    medium    recovery_req is raised only while the acknowledge   test_l4_ack_stuck_high,
       and then hung the pair in its wait for the               is low, and each of the three waits is bounded by   test_l4_ack_stuck_low,
       acknowledge to fall, with no alarm.                      RECOVERY_TIMEOUT with expiry fatal.                 test_l4_ack_stuck_after_rise

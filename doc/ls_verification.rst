@@ -84,9 +84,10 @@ packing of shift slices into store words, the pad and the CRC are hard to
 see from the ports. ``dv/ls/unit/scan`` runs ``mlb_ls_scan`` with
 ``mlb_ls_store`` and the RAM model, with the clock controller's schedule
 driven from the datasheet, against its own Python reference of the packing
-and the CRC. It runs six builds (8 x 512, 8 x 2, 1 x 50, 64 x 1,024, 1 x 2
-and 32 x 7) and checks the words written and their addresses, the CRC, the
-restored stream with the pad dropped, a state difference at every bit
+and the CRC. It runs seven builds (8 x 512, 8 x 2, 1 x 50, 64 x 1,024,
+1 x 2, 32 x 7 and 2 x 23) and checks the words written and their addresses
+and cycles, the CRC over the state bits without the pad, the restored
+stream with the pad dropped, a state difference at every bit
 position of the small builds, a flipped bit in either bank, and checkpoints
 cut short at seven points and by a reset.
 

@@ -135,11 +135,7 @@ class Derived:
         self.settle = params["SE_SETTLE"]
         bits = self.chains * self.length
         self.words = -(-bits // 32) if bits else 0
-        self.rate = max(1, self.chains // 4)
         self.pad = self.words * 32 - bits
-        self.pad_cycles = self.pad // self.rate
-        self.post = max(self.settle, self.pad_cycles + 2)
-        self.ckpt_time = 4 * self.length + self.settle + self.post + self.delay + 4
 
     def group_bits(self, group):
         """Output bits of one compare group."""
