@@ -6,7 +6,6 @@ module mlb_ls_ckpt_chk
   import mlb_ls_pkg::*;
 #(
   parameter int unsigned DELAY        = 2,
-  parameter int unsigned NUM_CHAINS   = 8,
   parameter int unsigned CHAIN_LENGTH = 512,
   parameter int unsigned SE_SETTLE    = 4
 ) (
@@ -24,7 +23,7 @@ module mlb_ls_ckpt_chk
 
   // cycles from the acknowledge (cycle a) to the decision (cycle c)
   // verilog_format: off
-  localparam int unsigned POST       = post_cycles(NUM_CHAINS, CHAIN_LENGTH, SE_SETTLE);
+  localparam int unsigned POST       = post_cycles(SE_SETTLE);
   localparam int unsigned CKPT_SPAN  = FRAME_CYCLES * CHAIN_LENGTH + SE_SETTLE + POST + DELAY + 3;
   localparam int unsigned SPAN_WIDTH = $clog2(CKPT_SPAN + 2) + 1;
 
@@ -93,7 +92,6 @@ endmodule
 
 bind mlb_ls_regs mlb_ls_ckpt_chk #(
   .DELAY       (DELAY),
-  .NUM_CHAINS  (NUM_CHAINS),
   .CHAIN_LENGTH(CHAIN_LENGTH),
   .SE_SETTLE   (SE_SETTLE)
 ) u_mlb_ls_ckpt_chk (
