@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 flow_home=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}
 variant=default
-cores=$(nproc)
+cores=${JOBS:-$(nproc)}
 cores=$((cores > 4 ? 4 : cores))
 export TMPDIR=/tmp
 
@@ -136,9 +136,14 @@ puts "### routed $routed"
 puts "### unrouted $unrouted"
 
 # extracted timing with propagated clocks
+set clock_sources {}
 foreach clock [all_clocks] {
   puts "### period_[get_name $clock] [format %.1f [get_property $clock period]]"
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
 }
+puts "### clock_sources $clock_sources"
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 foreach corner {WC BC} {
@@ -274,7 +279,7 @@ def electrical(corner):
 unconstrained = []
 if "unconstrained_begin" in text:
     block = text.split("### unconstrained_begin", 1)[1].split("### unconstrained_end", 1)[0]
-    unconstrained = sorted(set(re.findall(r"^  (\S+)$", block, re.M)) - {"core_clk"})
+    unconstrained = sorted(set(re.findall(r"^  (\S+)$", block, re.M)) - set(final.get("clock_sources", "").split()))
 
 violations = len(re.findall(r"^\s*violation type", drc_report.read_text(), re.M))
 lengths = re.findall(r"Total wire length = ([\d.]+) um", route_log.read_text())
@@ -307,7 +312,7 @@ for corner in ("WC", "BC"):
 for clock, period in periods:
     value = number(f"period_{clock}")
     check(f"{clock} period (ps)", "-" if value is None else f"{value:.0f}", f"{period:.0f}", value == period)
-check("unconstrained endpoints", " ".join(unconstrained) or "none", "core_clk only", not unconstrained)
+check("unconstrained endpoints", " ".join(unconstrained) or "none", "clock ports only", not unconstrained)
 limits = {corner: electrical(corner) for corner in ("WC", "BC")}
 for corner, found in limits.items():
     for check_name, result in found.items():

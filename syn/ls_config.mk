@@ -24,3 +24,14 @@ export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/$(MLB_RAM_MACRO).lef
 export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(MLB_RAM_MACRO).lib
 
 include $(MLB_HOME)/syn/flow.mk
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# The macro is 42 um tall, which a core sized from CORE_UTILIZATION would
+# not hold, so the die is given outright. The automatic macro placer puts the
+# macro against a core edge with its pins towards the logic, inside the halo
+# of syn/flow.mk, and the platform's default grid straps its M4 power pins.
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 44 54
+export CORE_AREA        = 2 2 42 52
