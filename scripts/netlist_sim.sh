@@ -24,6 +24,7 @@ module=$(value netlist.module)
 mapfile -t tests < <(value netlist.tests)
 harness_top=$(value netlist.harness 2>/dev/null || true)
 mapfile -t harness_sources < <(value netlist.harness_sources 2>/dev/null || true)
+mapfile -t macro_models < <(value netlist.macro_models 2>/dev/null || true)
 if [[ ${#tests[@]} -eq 0 ]]; then
   echo "no netlist tests for $block" >&2
   exit 1
@@ -71,7 +72,10 @@ fi
 # =============================================================================
 # Build and run, one simulation per test
 # =============================================================================
-python3 - "$root" "$work" "$netlist" "$models" "$top" "$test_dir" "$module" "$harness" "${tests[@]}" <<'EOF'
+# The simulation models of the block's macros come first in the list of
+# extra sources, separated from the tests by "--".
+python3 - "$root" "$work" "$netlist" "$models" "$top" "$test_dir" "$module" "$harness" \
+  "${macro_models[@]/#/$root/}" -- "${tests[@]}" <<'EOF'
 import os
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -81,14 +85,17 @@ from cocotb_tools.runner import get_runner
 
 root, work, netlist, models = (Path(p) for p in sys.argv[1:5])
 top, test_dir, module, harness = sys.argv[5:9]
-tests = sys.argv[9:]
+split = sys.argv.index("--", 9)
+macro_models = [Path(p) for p in sys.argv[9:split]]
+tests = sys.argv[split + 1:]
 here = root / test_dir
 sys.path.insert(0, str(here))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(here), os.environ.get("PYTHONPATH", "")])
 
 runner = get_runner("icarus")
 runner.build(
-    sources=[*([Path(harness)] if harness else []), netlist, *sorted(models.glob("*RVT*.v")), models / "empty.v"],
+    sources=[*([Path(harness)] if harness else []), netlist, *macro_models, *sorted(models.glob("*RVT*.v")),
+             models / "empty.v"],
     hdl_toplevel=top,
     build_dir=work,
     timescale=("1ns", "1ps"),
