@@ -35,3 +35,12 @@ include $(MLB_HOME)/syn/flow.mk
 export CORE_UTILIZATION =
 export DIE_AREA         = 0 0 44 54
 export CORE_AREA        = 2 2 42 52
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The clock tree is built without sink clustering. That takes one buffer
+# level off the path to the flops, and the hold buffers that the SoC-side
+# inputs need against the shorter insertion delay then stay within the
+# repair's limit of buffers, which the clustered tree exceeded.
+export CTS_ARGS = -repair_clock_nets
