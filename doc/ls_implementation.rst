@@ -43,7 +43,12 @@ Constraints
 ``clk`` has a period of 3,125 ps (320 MHz). ``main_clk`` and
 ``checker_clk`` are generated from it at the output ports. Every input and
 output has a maximum delay of 30 % and a minimum delay of 2 % (inputs) or
-1 % (outputs) of the period, against clk. main_in follows soc_in and
+1 % (outputs) of the period. The core outputs (main_out, main_quiesce_ack
+and main_scan_out, and the checker's) are timed against the core clock
+that launches them, so that in layout their launch carries the latency of
+the subsystem's clock tree and clock gate to the clock port. Every other
+port is timed against clk. After synthesis the clocks are ideal and the
+generated clocks carry no latency. main_in follows soc_in and
 soc_out follows main_out through wires and one multiplexer, so these
 feedthroughs get the 40 % of the cycle that the two 30 % budgets leave.
 Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF, with a
@@ -114,5 +119,199 @@ register-to-register path runs from the sequencer's state through the
 shared timer and wait counter. The 40 hold endpoints that fail by up to
 2.0 ps are the RAM macro's inputs (wd_in, addr_in and we_in), driven
 straight from flops, against the macro's hold requirement of 50 ps with
-ideal clocks. Hold repair in layout is expected to fix them. No layout of
-the subsystem has been run.
+ideal clocks. The hold repair of the layout fixes them (section 4).
+
+Layout
+======
+
+Flow
+----
+
+``make pnr BLOCKS=ls`` lays out the subsystem's default build whole
+(``rtl/mlb_ls.f``, no parameter overrides) with the stock OpenROAD flow,
+from the same ``syn/ls_config.mk`` and ``syn/ls_constraints.sdc`` as
+``make synth``. It runs ``scripts/pnr.sh ls``, which cleans
+``build/pnr_ls``, runs the flow's ``finish`` target on at most four cores,
+or fewer when JOBS is lower, and then runs the sign-off script on the
+result through the flow's ``run`` target. ``scripts/netlist_sim.sh ls``
+follows. ``scripts/pnr.sh ls --check-only`` repeats the checks on an
+existing layout. The last run took 58 minutes on three cores of a machine
+shared with other builds, 40 of them in detailed routing.
+
+The die is given outright, because the RAM macro is 42 um tall and a core
+sized from CORE_UTILIZATION would not hold it. The automatic macro placer
+puts the macro against the right edge of the core (x from 31.6 to 40.0 um,
+y from 4.2 to 46.2 um, orientation MX), with its pins on the side that
+faces the logic. The platform's default power grid connects the macro's
+M4 power pins to M5. The layout settings are listed below. DIE_AREA,
+CORE_AREA and CTS_ARGS are the subsystem's own, in ``syn/ls_config.mk``,
+and the others are shared from ``syn/flow.mk``. Other layout settings are
+the flow's defaults for ASAP7.
+
+=====================  ==================  ==============================================
+Setting                Value               Effect
+=====================  ==================  ==============================================
+DIE_AREA               0 0 44 54 um        die of 44 x 54 um
+CORE_AREA              2 2 42 52 um        core of 40 x 50 um
+MACRO_PLACE_HALO       2 2 um              keep-out around the macro
+PLACE_DENSITY          0.60                global placement target density
+HOLD_SLACK_MARGIN      5 ps                hold repair margin over estimated parasitics
+CTS_ARGS               -repair_clock_nets  clock tree without sink clustering
+=====================  ==================  ==============================================
+
+Sink clustering is turned off because the clustered tree had one more
+buffer level to the flops, about 16 ps more insertion delay at WC, and
+its hold repair stopped at the flow's limit of 666 buffers with hold
+still failing by 4 ps. Without clustering the repair needs 629 buffers and
+clears the margin.
+
+Sign-off checks
+---------------
+
+The checks are those of the LBIST (Montbretia-LBIST implementation
+datasheet, section 6.2). The sign-off script loads ``6_final.odb`` with the
+parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
+clocks and checks setup, hold and the electrical limits at the slow (WC)
+and fast (BC) corners. The clock periods are read back from the final
+constraints, so a relaxed clock fails the run. The results of
+``make pnr BLOCKS=ls`` are given in the table.
+
+==============================  ==========  =========  ======
+Check                           Result      Limit      Status
+==============================  ==========  =========  ======
+signal nets routed              3,785       all        pass
+router DRC violations           0           0          pass
+worst setup slack, WC           700.2 ps    0 ps       pass
+worst hold slack, WC            23.7 ps     0 ps       pass
+worst setup slack, BC           766.1 ps    0 ps       pass
+worst hold slack, BC            3.0 ps      0 ps       pass
+max-slew violations, WC         0           0          pass
+max-capacitance violations, WC  0           0          pass
+max-fanout violations, WC       0           0          pass
+max-slew violations, BC         0           0          pass
+max-capacitance violations, BC  0           0          pass
+max-fanout violations, BC       0           0          pass
+clk period                      3,125 ps    3,125 ps   pass
+unconstrained endpoints         none        none       pass
+==============================  ==========  =========  ======
+
+The subsystem has no latch, so the worst setup slack over all endpoints is
+also that of flops and ports. Further figures of the same run are listed
+below. Each worst value is that of the pin with the least slack.
+
+=====================================  =========  =========
+Figure                                 WC         BC
+=====================================  =========  =========
+total negative slack, setup and hold   0 ps       0 ps
+worst slew                             189.6 ps   8.0 ps
+slew limit of that pin                 320 ps     227 ps
+worst capacitance, pin limit 23.0 fF   4.8 fF     4.8 fF
+largest fanout, limit 32               32         32
+=====================================  =========  =========
+
+``main_clk`` and ``checker_clk`` are the only endpoints without a delay,
+as after synthesis, and the check ignores every port on which a clock is
+defined. The hold slack of 3.0 ps at BC is the smallest margin of the run.
+
+Cells and area
+--------------
+
+The figures below were measured by ``make pnr BLOCKS=ls``. Cell counts and
+areas exclude tap, filler and decap cells and include the RAM macro
+(351.1 um2 by its LEF outline), and utilization is the cell area over the
+core area.
+
+=============================  ===============  ===============
+Figure                         After placement  After routing
+=============================  ===============  ===============
+cells                          2,728            3,562
+utilization                    40.3 %           45.4 %
+cell area                      799.9 um2        900.0 um2
+core                           39.9 x 49.7 um   39.9 x 49.7 um
+die                            44 x 54 um       44 x 54 um
+wire length                                     13,397 um
+=============================  ===============  ===============
+
+Placement adds 251 input and 252 output buffers to the synthesized
+netlist. Clock-tree synthesis and routing add 834 cells to the placed
+netlist, 633 of them hold buffers (629 at clock-tree synthesis and 4 after
+global routing, as the flow's own log counts them). Each hold buffer was
+traced back through other hold and input buffers to the port or cell that
+drives it, as listed below.
+
+=======================  ============
+Origin                   Hold buffers
+=======================  ============
+soc_in                   431
+pwdata                   118
+rst_n                    6
+recovery_ack             1
+flops and gates inside   77
+=======================  ============
+
+The SoC-side inputs carry a minimum delay of 2 % (62.5 ps) from clk at the
+port, against a clock insertion of about 230 ps at WC to the flops that
+capture them, so every bit of soc_in and pwdata needs several buffers.
+Timed from clk at the port, the core outputs failed hold in the same way,
+which the core clock reference removed (section 2).
+
+Gate-level simulation
+---------------------
+
+``scripts/netlist_sim.sh ls`` runs the synthesized netlist
+(``1_2_yosys.v``) under Icarus with the ASAP7 RVT cell models,
+``empty.v`` and a behavioural model of the RAM macro,
+``dv/ls/netlist/fakeram7_256x32.v``. The model reads on a clock edge with
+ce_in high and we_in low, keeps rd_out through writes and idle cycles, and
+turns the words that an access with an unknown enable or address may have
+written into X. The netlist has flat ports, so it is the simulation top
+itself and keeps the default parameters. The tests are in
+``dv/ls/netlist/test_ls_netlist.py``, and each runs in its own simulation,
+so every net starts at X. The bench drives the SoC side and the APB port,
+answers recovery_req after three cycles, and models both cores as
+scan-testable cores of 8 chains of 512 flops that follow the core
+requirements of the subsystem datasheet. Its expected values are the
+datasheet's reset values, cycle counts and register contents, and the
+restored state comes from the core model. The results are listed below.
+
+=======================  ======  ====================================================
+Test                     Result  Checks
+=======================  ======  ====================================================
+test_reset_from_x        pass    the data inputs (soc_in and the APB address, data,
+                                 strobes, pwrite and pprot) are X until two cycles
+                                 before R. From the third cycle in reset every
+                                 control output is known to the end of the run and
+                                 shows its reset value, with SAFE_OUT on soc_out and
+                                 both core clocks running. A read set up in reset
+                                 completes in R with the ID value, main_rst_n rises
+                                 in R + 1 and checker_rst_n in R + 3, every register
+                                 reads its reset value, and the pair then runs 100
+                                 cycles with soc_out equal to main_out
+test_rollback_and_fatal  pass    a CKPT command quiesces the main core two cycles
+                                 after its access, the checkpoint takes 2,062 cycles
+                                 from the acknowledge with 512 shift pulses to each
+                                 core and leaves both unchanged, and STATUS,
+                                 CKPT_COUNT and EVENTS show the commit. A flip in the
+                                 main core gives fault_event and SAFE_OUT in cycle
+                                 t0 + 4, the restore gives both cores the state of
+                                 the checkpoint, and the counts, FIRST_MISMATCH,
+                                 EVENTS and STATUS.ROLLBACKS follow. A second flip at
+                                 ROLLBACK_LIMIT 1 enters FATAL with alarm_p high,
+                                 SAFE_OUT and main_rst_n low for 60 cycles and cause
+                                 LIMIT
+=======================  ======  ====================================================
+
+The control outputs are those whose value matters whatever the other
+outputs show: pready, pslverr, irq, soc_out, recovery_req, fault_event,
+alarm_p, alarm_n, and the clock, reset, quiesce request and scan enable of
+each core. prdata, main_in, checker_in and the scan inputs are qualified
+by pready, soc_in or a shift pulse. With a model that inverted one bit of
+every word read, test_rollback_and_fatal failed on the restored state.
+
+Open items
+----------
+
+Only the default build is laid out. The build without chains is
+synthesized and timed by ``make synth`` only. The routed netlist
+(``6_final.v``) is not simulated, for the reason given for the LBIST
+(Montbretia-LBIST implementation datasheet, section 6.5).
