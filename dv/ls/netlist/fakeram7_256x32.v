@@ -11,8 +11,8 @@ module fakeram7_256x32 (
   output reg  [31:0] rd_out
 );
 
-  reg [31:0] memory[0:255];
-  integer    word;
+  reg     [31:0] memory[0:255];
+  integer        word;
 
   // A write or an idle cycle leaves rd_out unchanged. An unknown enable or
   // address spoils the words that the access may have written, so that an
