@@ -219,5 +219,9 @@ before any decision, and a reset disables both assertions.
 compare unit's checker would flag. The test therefore forces that checker's
 ``suspended`` signal high for the forced cycle and the one that shows it,
 which stops the compare checker alone while every other checker stays on.
-``$assertoff`` cannot be used for this, because Verilator ignores its scope
-and switches off every assertion of the design.
+``test_counts_saturate`` writes the counts close to their top through the
+hierarchy, which the register checker would see as a count that jumped, so
+it suspends that checker alone in the same way for the write and the two
+cycles after it. ``$assertoff`` cannot be used for either, because
+Verilator ignores its scope and switches off every assertion of the
+design.

@@ -65,6 +65,7 @@ module mlb_ls_regs_chk
   // values. The checks wait for three reset edges in a row.
   logic [1:0] reset_held = '0;
   logic       armed = 1'b0;
+  logic       suspended;
   logic       checking;
 
   always_ff @(posedge clk) begin
@@ -74,7 +75,10 @@ module mlb_ls_regs_chk
     end
   end
 
-  assign checking = rst_n && armed;
+  // A testbench that writes a count through the hierarchy forces suspended
+  // high for those cycles, which holds off this checker alone.
+  assign suspended = 1'b0;
+  assign checking  = rst_n && armed && !suspended;
 
   // ==========================================================================
   // Reference refusal

@@ -7,3 +7,4 @@
 // compare checker through VPI
 forceable -module "mlb_ls_cmp" -var "group_diff"
 forceable -module "mlb_ls_cmp_chk" -var "suspended"
+forceable -module "mlb_ls_regs_chk" -var "suspended"

@@ -52,10 +52,7 @@ module mlb_ls_tb_top
   input logic                   flip_checker,
   input logic [INDEX_WIDTH-1:0] flip_index,
   input logic [  LAG_WIDTH-1:0] main_ack_lag,
-  input logic [  LAG_WIDTH-1:0] checker_ack_lag,
-
-  // compare checker control
-  input logic compare_checks_off
+  input logic [  LAG_WIDTH-1:0] checker_ack_lag
 );
 
   logic                   main_clk;
@@ -135,17 +132,6 @@ module mlb_ls_tb_top
     .checker_scan_in    (checker_scan_in),
     .checker_scan_out   (checker_scan_out)
   );
-
-  // A test that forces the compare vector breaks the compare checker's own
-  // model of it on purpose. Verilator ignores the scope and switches off
-  // every assertion, so the test holds this port high for two cycles only.
-  always @(compare_checks_off) begin
-    if (compare_checks_off) begin
-      $assertoff(0, u_dut.u_cmp);
-    end else begin
-      $asserton(0, u_dut.u_cmp);
-    end
-  end
 
   // ==========================================================================
   // Scan wiring

@@ -303,7 +303,7 @@ class LsEnv:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "recovery_ack",
-                     "flip_main", "flip_checker", "flip_index", "compare_checks_off"):
+                     "flip_main", "flip_checker", "flip_index"):
             getattr(dut, name).value = 0
         dut.soc_in.value = 0
         self.set_ack_lag(ack_lag)

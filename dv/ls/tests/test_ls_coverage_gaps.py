@@ -3,6 +3,7 @@
 # =============================================================================
 
 import cocotb
+from cocotb.handle import Force, Release
 
 from ls_env import (
     CAUSE_LIMIT, EV_CKPT_DIFF, EV_CKPT_DONE, EV_CKPT_LATE, EV_FATAL, EV_ROLLBACK_DONE, ST_FATAL, ST_RUN, LsEnv,
@@ -101,15 +102,16 @@ async def test_counts_saturate(dut):
     await env.set_reg("CTRL", ROLLBACKS_MAX)
     assert env.checker is not None and not env.errors, env.errors
 
-    # The register checker sees the preload as a count that jumped, so
-    # assertions are off for the preload and the two cycles after it.
+    # The register checker sees the preload as a count that jumped, so it
+    # is suspended for the preload and the two cycles after it.
     start = COUNT_MAX - 1
-    dut.compare_checks_off.value = 1
+    suspended = dut.u_dut.u_regs.u_mlb_ls_regs_chk.suspended
+    suspended.value = Force(1)
     await env.tick(1)
     for register in COUNTERS:
         preload(env, register, start)
     await env.tick(2)
-    dut.compare_checks_off.value = 0
+    suspended.value = Release()
     for register in COUNTERS:
         assert await env.reg(register) == start, f"{register} did not take the preload"
 
