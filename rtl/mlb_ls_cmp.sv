@@ -150,17 +150,19 @@ module mlb_ls_cmp
   // ==========================================================================
   // Hold register and output multiplexer
   // ==========================================================================
-  // While isolate is low soc_out is main_out, so loading soc_out gives the
-  // hold register both its load and its keep through the output mux.
+  // The register takes soc_out in every cycle and SAFE_OUT is applied
+  // behind it, so the output gate alone does the load, the keep and the
+  // safe load. hold is the value that isolation shows.
+  logic [NUM_OUTPUTS-1:0] last_out;
   logic [NUM_OUTPUTS-1:0] hold;
-  logic                   hold_safe;
-
-  assign hold_safe = cmp.safe_load || !rst_n;
+  logic                   safe;
 
   always_ff @(posedge clk) begin
-    hold <= hold_safe ? SAFE_OUT : soc_out;
+    safe     <= cmp.safe_load || !rst_n || (safe && cmp.isolate);
+    last_out <= soc_out;
   end
 
+  assign hold    = safe ? SAFE_OUT : last_out;
   assign soc_out = cmp.isolate ? hold : main_out;
 
 endmodule
