@@ -98,14 +98,14 @@ module mlb_ls_occ
       endcase
     end
 
+    // IDLE loads tick before every step, so only the state is reset
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state <= ENGINE_IDLE;
-        tick  <= SETTLE_LOAD;
       end else begin
         state <= state_next;
-        tick  <= tick_next;
       end
+      tick <= tick_next;
     end
 
     assign shifting      = (state == ENGINE_SHIFT);
