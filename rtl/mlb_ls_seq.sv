@@ -41,6 +41,7 @@ module mlb_ls_seq
 
   ls_state_e                          state;
   ls_state_e                          state_next;
+  logic                               leaving;
   fatal_cause_e                       cause;
   logic         [    CYCLE_WIDTH-1:0] count;
   logic         [  TIMEOUT_WIDTH-1:0] count_limit;
@@ -136,59 +137,69 @@ module mlb_ls_seq
   // ==========================================================================
   always_comb begin
     state_next = state;
+    leaving    = 1'b0;
 
     unique case (state)
       ST_RUN: begin
         if (ckpt_start) begin
           state_next = ST_CKPT_QUIESCE;
+          leaving    = 1'b1;
         end
       end
 
       ST_CKPT_QUIESCE: begin
         if (main_quiesce_ack) begin
           state_next = ST_CKPT_STOP;
+          leaving    = 1'b1;
         end
       end
 
       ST_CKPT_STOP: begin
         if (stop_last) begin
           state_next = ST_CKPT_SHIFT;
+          leaving    = 1'b1;
         end
       end
 
       ST_CKPT_SHIFT: begin
         if (shift.done) begin
           state_next = ST_RUN;
+          leaving    = 1'b1;
         end
       end
 
       ST_RB_WAIT_LOW: begin
         if (!recovery_ack) begin
           state_next = ST_RB_WAIT_HIGH;
+          leaving    = 1'b1;
         end
       end
 
       ST_RB_WAIT_HIGH: begin
         if (recover) begin
           state_next = restore_start ? ST_RB_RESTORE : ST_RB_CORE_RESET;
+          leaving    = 1'b1;
         end
       end
 
       ST_RB_RESTORE: begin
         if (shift.done) begin
           state_next = ST_RB_RELEASE;
+          leaving    = 1'b1;
         end
       end
 
       ST_RB_CORE_RESET: begin
         if (count[STEP_WIDTH-1:0] == RESET_LAST) begin
           state_next = ST_RB_RELEASE;
+          leaving    = 1'b1;
         end
       end
 
       ST_RB_RELEASE: begin
         if (!recovery_ack) begin
           state_next = ST_RUN;
+          leaving    = 1'b1;
         end
       end
 
@@ -199,10 +210,12 @@ module mlb_ls_seq
 
     if (recovery_fault) begin
       state_next = ST_FATAL;
+      leaving    = 1'b1;
     end
 
     if (entry) begin
       state_next = limit_reached ? ST_FATAL : ST_RB_WAIT_LOW;
+      leaving    = 1'b1;
     end
   end
 
@@ -250,9 +263,8 @@ module mlb_ls_seq
       count <= '0;
       flag  <= 1'b0;
     end else begin
-      count <= (state_next == state) ? count + CYCLE_WIDTH'(!(&count)) : '0;
-      flag  <= (state_next == state)
-               && (flag || ((state == ST_CKPT_QUIESCE) ? expired : recovery_ack));
+      count <= !leaving ? (count + 1'b1) | {CYCLE_WIDTH{&count}} : '0;
+      flag  <= !leaving && (flag || ((state == ST_CKPT_QUIESCE) ? expired : recovery_ack));
     end
   end
 
