@@ -71,24 +71,41 @@ its clock gates. The RAM macro is counted on its own (one macro,
 Unit            Budget  Default  Flops  NUM_CHAINS = 0
 ==============  ======  =======  =====  ==============
 mlb_ls_stagger  300     265      264    265
-mlb_ls_cmp      350     478      100    478
-mlb_ls_occ      80      90       13     10
+mlb_ls_cmp      350     418      101    418
+mlb_ls_occ      80      74       13     10
 mlb_ls_scan     350     354      80     none
 mlb_ls_store    150     78       41     none
-mlb_ls_seq      450     505      47     293
-mlb_ls_regs     900     642      128    496
+mlb_ls_seq      450     483      47     285
+mlb_ls_regs     900     625      128    488
 Top level       none    73       2      71
-Total           2,580   2,485    675    1,613
+Total           2,580   2,370    676    1,537
 ==============  ======  =======  =====  ==============
 
-The flat default build has 2,380 cells (424 um2, 193 of them buffers),
+The flat default build has 2,184 cells (408 um2, 183 of them buffers),
 against the plan's limit of 3,500, and the flat build without chains has
-1,485. The total is within the plan's budget, but four units exceed their
-own: mlb_ls_cmp, mlb_ls_seq, mlb_ls_occ and mlb_ls_scan. In mlb_ls_cmp the
-64 hold flops with their load select and the two-input output
-multiplexer take about 256 cells before any compare logic, because ASAP7
-has no multiplexer cell. Of the top level's 73 cells, 64 are buffers on the
-main_in feedthrough.
+1,356. The total is within the plan's budget, but three units exceed their
+own: mlb_ls_cmp, mlb_ls_seq and mlb_ls_scan. Of the top level's 73 cells,
+64 are buffers on the main_in feedthrough.
+
+The hold register of mlb_ls_cmp takes soc_out in every cycle, and a
+one-bit flag, set by the safe load and by reset and kept while ISOLATE is
+high, selects SAFE_OUT at the output gate. Loading soc_out gives the
+register its load and its keep through the output gate, so no bit needs a
+load select in front of its flop. Each output bit still costs a flop and
+two gates (about 192 cells for 64 outputs), because ASAP7 has no
+multiplexer cell and the mapping builds each select from an AND3 and an
+AO21. A version with the hold register on a gated clock measured 419
+cells and was not used, because it adds a gated-clock register on the data
+path, which an event-driven simulator without delays can sample one delta
+late.
+
+In mlb_ls_seq the cycle count is cleared from the exit condition of each
+state instead of a compare of the next state with the state, and it
+saturates through an OR with its all-ones term. About 80 of its cells form
+the comparison of the count with CKPT_INTERVAL, as a build without that
+comparison showed. The shift engine's tick counter in mlb_ls_occ has no
+reset, because IDLE loads it before every step and no output depends on it
+in IDLE.
 
 Several registers that change rarely (the configuration registers and
 counts, the self-test result, the stored CRC and the store's packing
@@ -107,16 +124,16 @@ worst slack after synthesis in picoseconds.
 Build         Setup   Register to      Hold, BC
                       register
 ============  ======  ===============  =========
-flat default  +887.8  +2,426.3         -2.0
-hier default  +916.9  +2,295.5         -2.0
-flat chains0  +931.2  +2,573.5         +36.7
-hier chains0  +946.2  +2,512.5         +36.7
+flat default  +854.7  +2,482.0         -2.0
+hier default  +871.9  +2,230.3         -2.0
+flat chains0  +907.5  +2,627.3         +36.7
+hier chains0  +903.9  +2,444.0         +36.7
 ============  ======  ===============  =========
 
 The worst setup path of every build is the APB read multiplexer from paddr
 to prdata, which carries the 30 % input and output budgets. The worst
-register-to-register path runs from the sequencer's state through the
-shared timer and wait counter. The 40 hold endpoints that fail by up to
+register-to-register path runs from the sequencer's state or count into
+its count or its rollbacks count. The 40 hold endpoints that fail by up to
 2.0 ps are the RAM macro's inputs (wd_in, addr_in and we_in), driven
 straight from flops, against the macro's hold requirement of 50 ps with
 ideal clocks. The hold repair of the layout fixes them (section 4).
