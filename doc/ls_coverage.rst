@@ -83,17 +83,17 @@ below are unchanged by the two fixes.
 File                  Lines           Line     Branches        Branch
 ====================  ==============  =======  ==============  ========
 mlb_clock_gate.sv       3 / 3         100 %      2 / 2         100 %
-mlb_ls_cmp.sv          38 / 38        100 %     10 / 10        100 %
-mlb_ls_occ.sv          27 / 27        100 %     14 / 14        100 %
+mlb_ls_cmp.sv          40 / 40        100 %     10 / 10        100 %
+mlb_ls_occ.sv          26 / 26        100 %     14 / 14        100 %
 mlb_ls_pkg.sv           4 / 4         100 %      0 / 0         n/a
 mlb_ls_regs.sv         74 / 74        100 %     19 / 19        100 %
 mlb_ls_scan.sv         62 / 62        100 %     38 / 38        100 %
-mlb_ls_seq.sv          85 / 85        100 %     58 / 58        100 %
+mlb_ls_seq.sv          96 / 96        100 %     58 / 58        100 %
 mlb_ls_stagger.sv      12 / 12        100 %      0 / 0         n/a
 mlb_ls_store.sv        14 / 14        100 %      4 / 4         100 %
 mlb_ram_sp.sv           6 / 6         100 %      4 / 4         100 %
 mlb_reset_sync.sv       3 / 3         100 %      0 / 0         n/a
-Total                 328 / 328       100 %    149 / 149       100 %
+Total                 340 / 340       100 %    149 / 149       100 %
 ====================  ==============  =======  ==============  ========
 
 The four package lines are the bodies of ``bank_words()`` and

@@ -137,6 +137,11 @@ earlier run: row 12 by the test's compare of the write addresses and row
 32 by the scan path's checker, which finds too few store accesses at the
 decision.
 
+The compare unit, clock control and sequencer rows were run again after an
+area pass on those three units. No edit of the pass falls on the line of a
+row, so every row still plants and none was replaced. Rows 2, 3, 4, 5 and
+14 to 23 are killed by the same tests as before, and row 6 stays gone.
+
 The run of the first 30 rows took 7 min 59 s of wall-clock time, baselines
 included, four rows at a time on a machine shared with other builds. A row
 takes 20 to 120 s in the top-level testbench and 45 to 55 s in the scan
