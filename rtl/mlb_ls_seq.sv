@@ -257,7 +257,8 @@ module mlb_ls_seq
   // ==========================================================================
   // The count restarts at zero in the first cycle of every state and
   // saturates, so in RUN it is the interval timer. The flag records a late
-  // quiesce already reported, or a recovery_ack already seen.
+  // quiesce already reported, or a recovery_ack already seen. A jump from an
+  // unused code to FATAL leaves both as they are, because FATAL reads neither.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count <= '0;
