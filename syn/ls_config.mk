@@ -40,7 +40,11 @@ export CORE_AREA        = 2 2 42 52
 # Clock tree
 # -----------------------------------------------------------------------------
 # The clock tree is built without sink clustering. That takes one buffer
-# level off the path to the flops, and the hold buffers that the SoC-side
-# inputs need against the shorter insertion delay then stay within the
-# repair's limit of buffers, which the clustered tree exceeded.
-export CTS_ARGS = -repair_clock_nets
+# level off the path to the flops, so the SoC-side inputs need fewer hold
+# buffers against the shorter insertion delay. They still need more than
+# the repair's default allowance of 20 % of the instances, so the repair
+# steps after the clock tree and global route may add up to 40 %.
+export CTS_ARGS               = -repair_clock_nets
+export MLB_MAX_BUFFER_PERCENT = 40
+export PRE_CTS_TCL            = $(MLB_HOME)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(MLB_HOME)/syn/hold_repair.tcl
