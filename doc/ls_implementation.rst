@@ -152,8 +152,8 @@ from the same ``syn/ls_config.mk`` and ``syn/ls_constraints.sdc`` as
 or fewer when JOBS is lower, and then runs the sign-off script on the
 result through the flow's ``run`` target. ``scripts/netlist_sim.sh ls``
 follows. ``scripts/pnr.sh ls --check-only`` repeats the checks on an
-existing layout. The last run took 58 minutes on three cores of a machine
-shared with other builds, 40 of them in detailed routing.
+existing layout. The flow's stages took 29 minutes in all on three cores
+of a machine shared with other builds, most of it in detailed routing.
 
 The die is given outright, because the RAM macro is 42 um tall and a core
 sized from CORE_UTILIZATION would not hold it. The automatic macro placer
@@ -161,9 +161,9 @@ puts the macro against the right edge of the core (x from 31.6 to 40.0 um,
 y from 4.2 to 46.2 um, orientation MX), with its pins on the side that
 faces the logic. The platform's default power grid connects the macro's
 M4 power pins to M5. The layout settings are listed below. DIE_AREA,
-CORE_AREA and CTS_ARGS are the subsystem's own, in ``syn/ls_config.mk``,
-and the others are shared from ``syn/flow.mk``. Other layout settings are
-the flow's defaults for ASAP7.
+CORE_AREA, CTS_ARGS and the buffer allowance are the subsystem's own, in
+``syn/ls_config.mk``, and the others are shared from ``syn/flow.mk``.
+Other layout settings are the flow's defaults for ASAP7.
 
 =====================  ==================  ==============================================
 Setting                Value               Effect
@@ -174,13 +174,19 @@ MACRO_PLACE_HALO       2 2 um              keep-out around the macro
 PLACE_DENSITY          0.60                global placement target density
 HOLD_SLACK_MARGIN      5 ps                hold repair margin over estimated parasitics
 CTS_ARGS               -repair_clock_nets  clock tree without sink clustering
+MLB_MAX_BUFFER_PERCENT 40 %                buffers that timing repair may add
 =====================  ==================  ==============================================
 
 Sink clustering is turned off because the clustered tree had one more
-buffer level to the flops, about 16 ps more insertion delay at WC, and
-its hold repair stopped at the flow's limit of 666 buffers with hold
-still failing by 4 ps. Without clustering the repair needs 629 buffers and
-clears the margin.
+buffer level to the flops, about 16 ps more insertion delay at WC, and so
+needed more hold buffers. The flow's timing repair stops at 20 % of the
+instances in new buffers, which is about 640 buffers after the area pass
+of mlb_ls_cmp, mlb_ls_seq and mlb_ls_occ, and the repair after the clock
+tree stopped there with hold still failing. ``syn/hold_repair.tcl`` gives
+the repair steps after the clock tree and after global routing an
+allowance of MLB_MAX_BUFFER_PERCENT, through the flow's PRE_CTS_TCL and
+PRE_GLOBAL_ROUTE_TCL hooks. The repair then needs 674 buffers and clears
+the margin.
 
 Sign-off checks
 ---------------
@@ -196,12 +202,12 @@ constraints, so a relaxed clock fails the run. The results of
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              3,785       all        pass
+signal nets routed              3,640       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           700.2 ps    0 ps       pass
-worst hold slack, WC            23.7 ps     0 ps       pass
-worst setup slack, BC           766.1 ps    0 ps       pass
-worst hold slack, BC            3.0 ps      0 ps       pass
+worst setup slack, WC           711.9 ps    0 ps       pass
+worst hold slack, WC            18.3 ps     0 ps       pass
+worst setup slack, BC           787.8 ps    0 ps       pass
+worst hold slack, BC            1.1 ps      0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -220,15 +226,15 @@ below. Each worst value is that of the pin with the least slack.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew                             189.6 ps   8.0 ps
+worst slew                             184.6 ps   7.9 ps
 slew limit of that pin                 320 ps     227 ps
-worst capacitance, pin limit 23.0 fF   4.8 fF     4.8 fF
+worst capacitance, pin limit 23.0 fF   3.7 fF     3.7 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
 ``main_clk`` and ``checker_clk`` are the only endpoints without a delay,
 as after synthesis, and the check ignores every port on which a clock is
-defined. The hold slack of 3.0 ps at BC is the smallest margin of the run.
+defined. The hold slack of 1.1 ps at BC is the smallest margin of the run.
 
 Cells and area
 --------------
@@ -241,17 +247,17 @@ core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          2,728            3,562
-utilization                    40.3 %           45.4 %
-cell area                      799.9 um2        900.0 um2
+cells                          2,538            3,418
+utilization                    39.5 %           44.8 %
+cell area                      783.8 um2        888.6 um2
 core                           39.9 x 49.7 um   39.9 x 49.7 um
 die                            44 x 54 um       44 x 54 um
-wire length                                     13,397 um
+wire length                                     13,509 um
 =============================  ===============  ===============
 
 Placement adds 251 input and 252 output buffers to the synthesized
-netlist. Clock-tree synthesis and routing add 834 cells to the placed
-netlist, 633 of them hold buffers (629 at clock-tree synthesis and 4 after
+netlist. Clock-tree synthesis and routing add 880 cells to the placed
+netlist, 674 of them hold buffers (665 at clock-tree synthesis and 9 after
 global routing, as the flow's own log counts them). Each hold buffer was
 traced back through other hold and input buffers to the port or cell that
 drives it, as listed below.
@@ -259,11 +265,13 @@ drives it, as listed below.
 =======================  ============
 Origin                   Hold buffers
 =======================  ============
-soc_in                   431
-pwdata                   118
-rst_n                    6
+soc_in                   459
+pwdata                   117
+rst_n                    8
+paddr                    3
+pwrite                   1
 recovery_ack             1
-flops and gates inside   77
+flops and gates inside   85
 =======================  ============
 
 The SoC-side inputs carry a minimum delay of 2 % (62.5 ps) from clk at the

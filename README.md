@@ -7,7 +7,7 @@ the cores of a safety-rated SoC. It holds three blocks, each usable alone.
 |---|---|---|
 | At-speed logic BIST controller in an IEEE 1500 wrapper | `mlb_top` | release 1.0 |
 | Scan network node with memory BIST, redundancy analysis and repair | `mlb_sn_top` | release 1.0 |
-| Lockstep and rollback subsystem with scan checkpoints | `mlb_ls_top` | in development, every unit built, no layout |
+| Lockstep and rollback subsystem with scan checkpoints | `mlb_ls_top` | in development, every unit built and laid out |
 
 ## LBIST controller
 
@@ -96,7 +96,9 @@ timing, fault coverage and layout. `make pnr` lays out each block's whole
 default build: the LBIST (`rtl/mlb.f`, all three options present,
 EDT_EN = 1) from `syn/config.mk` and `syn/constraints.sdc`, and the scan
 network node (`rtl/mlb_sn.f`, default parameters) from `syn/sn_config.mk`
-and `syn/sn_constraints.sdc`. At about 3,800 and 6,300 placed cells both
+and `syn/sn_constraints.sdc`, and the lockstep subsystem (`rtl/mlb_ls.f`,
+default parameters, with its RAM macro) from `syn/ls_config.mk` and
+`syn/ls_constraints.sdc`. At about 3,800, 6,300 and 2,700 placed cells all
 are far below 40,000, so no block is reduced or split. It fails unless
 every signal net is routed, the router reports no DRC violation, and the
 routed design with extracted parasitics shows, at both the slow (WC) and
@@ -428,20 +430,26 @@ row says otherwise.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,380 cells | make synth |
-| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,485 cells. mlb_ls_cmp 478 against 350, mlb_ls_seq 505 against 450, mlb_ls_occ 90 against 80 and mlb_ls_scan 354 against 350 are over, the other three within | make synth |
-| Area, NUM_CHAINS = 0, flat | none | 1,485 cells | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +887.8 ps, register to register +2,295 ps or more | make synth |
-| Worst hold slack, fast corner, after synthesis with ideal clocks | 0 or more | -2.0 ps at the RAM macro's data, address and write inputs in the default build, +36.7 ps without chains | make synth |
+| Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,184 cells | make synth |
+| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,370 cells. mlb_ls_cmp 418 against 350, mlb_ls_seq 483 against 450 and mlb_ls_scan 354 against 350 are over, the other four within | make synth |
+| Area, NUM_CHAINS = 0, flat | none | 1,356 cells | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +854.7 ps, register to register +2,230 ps or more | make synth |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all 3,640 routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 185 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +711.9 / +787.8 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +18.3 / +1.1 ps | make pnr |
+| Hold buffers | no target | 674, of them 459 on soc_in and 117 on pwdata | make pnr |
+| Synthesized netlist from X in Icarus, reset, checkpoint, rollback and fatal | control outputs known, run passes | both pass | make pnr |
 | Added latency on main_in and on soc_out while the pair runs, six builds | 0 cycles | 0 and 0 | make test |
 | Main core's first differing output to SAFE_OUT and fault_event | at most DELAY + 2 | DELAY + 2 (3, 4 and 5 cycles at DELAY 1, 2 and 3) | make test |
 | Checkpoint, quiesce acknowledge to run enable | at most 4 x 512 + 2 x 4 + 2 x 2 + 16 = 2,076 | 2,062 | make test |
 | Rollback by restore, mismatch event to run enable without the SoC's waits | at most 2,084 | 2,062 | make test |
 | Checkpoint and rollback, 64 chains of 1,024 | at most 4,124 and 4,132 | 4,110 and 4,110 | make test |
-| Top-level runs from random initial state, 10 configurations | all pass | 131 of 131 | make test |
-| Scan path unit bench, 6 builds | all pass | 30 of 30 | make test |
-| Model tests | all pass | 51 of 51 | make test |
-| RTL line and branch coverage, test-plan cover points | at least 90 %, 90 %, all | 100 % of 328 lines, 100 % of 149 branches, 90 of 90 cover points | make coverage |
+| Checkpoint and rollback with a pad in the last word: 1 chain of 33, 2 of 23, 4 of 9 | at most 160 and 168, 112 and 120, 64 and 72 | 146 and 146, 100 and 100, 50 and 50 | make test |
+| Top-level runs from random initial state, 13 configurations | all pass | 139 of 139 | make test |
+| Scan path unit bench, 7 builds | all pass | 35 of 35 | make test |
+| Model tests | all pass | 55 of 55 | make test |
+| RTL line and branch coverage, test-plan cover points | at least 90 %, 90 %, all | 100 % of 340 lines, 100 % of 149 branches, 90 of 90 cover points | make coverage |
 | Formal proofs (stagger, isolation, store bank, shift count, checkpoint) | all proved | 17 unbounded proofs and 6 covers pass | make formal |
 | Mutants (30 rows that plant, across the seven units) | all killed or proved equivalent, at most two waived | 29 killed, 1 waived | make mutants |
 
@@ -451,15 +459,11 @@ The subsystem is not released. The items below are open.
 
 | Item | Reason |
 |---|---|
-| No layout | The subsystem has no layout setup yet, so `make pnr` stops on it; `make pnr BLOCKS="lbist sn"` lays out the other two. Its synthesis and timing are measured. |
-| Four units over their area budgets | mlb_ls_cmp (478 cells against 350), mlb_ls_seq (505 against 450), mlb_ls_occ (90 against 80) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp the hold register with its load select and the output multiplexer take about 256 cells, because ASAP7 has no multiplexer cell. One more pass on mlb_ls_cmp, with the hold register on a gated clock and a SAFE_OUT flag at the output, measured 419 cells and was not applied. |
-| Hold at the RAM macro's inputs after synthesis | With ideal clocks, 40 macro input pins fail hold by up to 2.0 ps at the fast corner, because they are driven straight from flops against the macro's 50 ps hold time. Hold repair in layout is expected to fix them, and no layout has been run. |
-| Plan's checkpoint and rollback times at small NUM_CHAINS | The CRC takes the zero pad at R bits per cycle, so with NUM_CHAINS of 1, 2 or 4 and a pad longer than SE_SETTLE + DELAY + 10 cycles the plan's figures are exceeded (one chain of 33 cells, SE_SETTLE 4, DELAY 2: 175 cycles against 160). The default and every build with 8 or more chains meet them. |
-| Two proved properties not restated as assertions | The checkpoint proof shows the commit exactly 4L + S + POST + D + 3 cycles after the acknowledge, and the store proof shows the words of a shift taken in address order. The bound checkers restate only the first word at address zero and the address range, and simulation checks the rest through the model's cycle-by-cycle compare. An assertion of consecutive addresses fired in the scan unit bench, which starts a shift right after a stopped one as the sequencer never does, and was removed. |
-| Self-test with a compare held at zero switches every assertion off for two cycles | The test holds one group's compare at zero with a force, which the compare's own checker would flag. Verilator's `$assertoff` on the compare unit switches off every assertion in the design, so the test does so for the two cycles around the flip only. |
-| Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays (Icarus, netlist runs) can sample their data one delta late. Verilator runs them correctly, and no Icarus or netlist run of the subsystem has been made. |
+| Three units over their area budgets | mlb_ls_cmp (418 cells against 350), mlb_ls_seq (483 against 450) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
+| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 230 ps of clock insertion to the flops that capture them. The layout needs 674 hold buffers, 576 of them on soc_in and pwdata, which is more than the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +1.1 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers; it is a constraint change and has not been made. |
+| Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays can sample their data one delta late in the RTL. Verilator runs them correctly, the synthesized netlist passes its Icarus tests, and no Icarus run of the RTL has been made. |
 | A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
-| Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer leaves at least five cycles between shifts. eqy cannot prove it, because it compares from states the sequencer never reaches. |
+| Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer starts a shift only after the previous one's decision cycle or a reset. eqy cannot prove it, because it compares from states the sequencer never reaches. |
 
 ## Running
 
@@ -482,9 +486,13 @@ make mutants coverage test formal lint elab
 ```
 
 The longest targets come first, so that make starts them first. On a
-clean clone, `bash .ci/run` took 24 minutes on 8 cores and used 10,128
-CPU-seconds, so a 2-core machine needs at least 85 minutes. A whole run on
-2 cores has not been measured.
+clean clone, `bash .ci/run` took 24 minutes on 8 cores, and 89 minutes on
+2 cores of the same machine (`taskset -c 0,1`, so JOBS was 2) while other
+builds ran on its other cores. The 2-core run was made before the last
+eight lockstep runs and one scan-bench build were added. A finished Verilator build keeps its
+executable and drops its objects and precompiled headers, which ccache
+gives back if the folder is built again, so a whole run leaves about 3 GB
+under `build/`.
 
 Each target runs every block, and `make BLOCKS=sn test` runs one. A block
 is named by its data file under `dv/` (`dv/lbist.toml`, `dv/sn.toml`,
@@ -505,9 +513,7 @@ A runner started by hand counts `JOBS` slots of its own, or one per core.
 
 Outside CI, `make synth` synthesizes and times every block, `make pnr`
 runs the layout of every block, one at a time, and simulates its
-synthesized netlist (`make pnr BLOCKS=sn` runs one block). The lockstep
-subsystem has no layout setup yet, so `make pnr` stops on it, and
-`make pnr BLOCKS="lbist sn"` lays out the other two. `make faultcov`
+synthesized netlist (`make pnr BLOCKS=sn` runs one block). `make faultcov`
 measures the LBIST's fault coverage, and `make model` checks the node's
 packet protocol with rumur, which it installs from Debian's packages when
 it is missing.
