@@ -154,6 +154,10 @@ result through the flow's ``run`` target. ``scripts/netlist_sim.sh ls``
 follows. ``scripts/pnr.sh ls --check-only`` repeats the checks on an
 existing layout. The flow's stages took 29 minutes in all on three cores
 of a machine shared with other builds, most of it in detailed routing.
+The figures below come from a run that stopped at the clock tree on the
+buffer limit described below and was resumed from that step once the
+allowance was raised, because the steps before it do not read the
+allowance. The checks and the netlist tests then ran on the result.
 
 The die is given outright, because the RAM macro is 42 um tall and a core
 sized from CORE_UTILIZATION would not hold it. The automatic macro placer

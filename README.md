@@ -460,7 +460,7 @@ The subsystem is not released. The items below are open.
 | Item | Reason |
 |---|---|
 | Three units over their area budgets | mlb_ls_cmp (418 cells against 350), mlb_ls_seq (483 against 450) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
-| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 230 ps of clock insertion to the flops that capture them. The layout needs 674 hold buffers, 576 of them on soc_in and pwdata, which is more than the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +1.1 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers; it is a constraint change and has not been made. |
+| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 230 ps of clock insertion to the flops that capture them. The layout needs 674 hold buffers, 576 of them on soc_in and pwdata, which is more than the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +1.1 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
 | Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays can sample their data one delta late in the RTL. Verilator runs them correctly, the synthesized netlist passes its Icarus tests, and no Icarus run of the RTL has been made. |
 | A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
 | Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer starts a shift only after the previous one's decision cycle or a reset. eqy cannot prove it, because it compares from states the sequencer never reaches. |
