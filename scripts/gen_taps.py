@@ -8,9 +8,13 @@ Every entry names LFSR stages (0 to 31). The table is drawn from a fixed
 seed, so the output is reproducible. Run from the repository root:
 
     python3 scripts/gen_taps.py > rtl/mlb_taps_pkg.sv
+
+With --rst it prints the same tables as the tap-table section of the
+interface datasheet, which is pasted in place of that section's tables.
 """
 
 import random
+import sys
 
 LFSR_WIDTH = 32
 MAX_CHAINS = 64
@@ -80,5 +84,29 @@ def emit(chain_taps, weight_taps, input_taps):
     return "\n".join(out) + "\n"
 
 
+def emit_rst(chain_taps, weight_taps, input_taps):
+    out = []
+    rule = "=====  " + "  ".join(["==="] * 5)
+    out.append(rule)
+    out.append("Chain  " + "  ".join(f"{n:<3}" for n in ("a", "b", "d", "e", "f")).rstrip())
+    out.append(rule)
+    for chain, (taps, weights) in enumerate(zip(chain_taps, weight_taps)):
+        out.append(f"{chain:<5}  " + "  ".join(f"{s:<3}" for s in taps + weights).rstrip())
+    out.append(rule)
+    out.append("")
+    out.append("")
+    per_row = 8
+    rule = "=======  " + "  ".join(["====="] * per_row)
+    out.append(rule)
+    out.append("Cells    " + "  ".join(f"{'+' + str(k):<5}" for k in range(per_row)).rstrip())
+    out.append(rule)
+    for base in range(0, len(input_taps), per_row):
+        cells = "  ".join(f"{g:>2} {h:<2}" for g, h in input_taps[base:base + per_row])
+        out.append(f"{base:<7}  {cells}".rstrip())
+    out.append(rule)
+    return "\n".join(out) + "\n"
+
+
 if __name__ == "__main__":
-    print(emit(*draw_tables()), end="")
+    tables = draw_tables()
+    print(emit_rst(*tables) if "--rst" in sys.argv[1:] else emit(*tables), end="")
