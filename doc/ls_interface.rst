@@ -98,7 +98,7 @@ soc_in               in   NUM_INPUTS   SoC inputs of the pair
 soc_out              out  NUM_OUTPUTS  outputs of the pair to the SoC
 recovery_req         out  1            asks the SoC to close the pair's transactions
 recovery_ack         in   1            the SoC has closed the pair's transactions
-fault_event          out  1            one-cycle pulse per detected fault
+fault_event          out  1            one-cycle pulse per rollback entry (section 6.4)
 alarm_p              out  1            alarm, high in the fatal state
 alarm_n              out  1            complement of alarm_p
 main_clk             out  1            clk through the main core's clock gate
@@ -287,7 +287,9 @@ quiesce request rises two cycles after the access at the earliest.
 A checkpoint starts at the end of a RUN cycle t in which the timer is due
 or a checkpoint is pending, main_quiesce_ack is low, no self-test is
 running, no SELFTEST command is accepted in cycle t and no mismatch event
-is taken in cycle t. With NC = 0 no checkpoint ever starts.
+is taken in cycle t. A self-test runs while STATUS.SELFTEST_BUSY is high,
+so a checkpoint can start at the end of the cycle in which SELFTEST_RESULT
+shows the result. With NC = 0 no checkpoint ever starts.
 
 Checkpoint
 ----------
@@ -361,7 +363,8 @@ CKPT_QUIESCE or CKPT_STOP, or when a checkpoint finds a state difference
   state difference, so a state difference leaves FIRST_MISMATCH as it was,
 * a pending checkpoint and a running self-test are dropped,
 * the state is FATAL with cause LIMIT if the rollbacks-since-checkpoint
-  count has reached ROLLBACK_LIMIT, else RB_WAIT_LOW.
+  count in cycle e is at least ROLLBACK_LIMIT, else RB_WAIT_LOW. A
+  ROLLBACK_LIMIT of zero makes every entry fatal.
 
 For a mismatch whose first differing main output is in cycle t0, the
 compare sees it in t0 + D, the mismatch event is in e = t0 + D + 1, and
@@ -423,7 +426,9 @@ cores are held in reset with their clocks running (the checker D cycles
 later). ISOLATE is high with SAFE_OUT in the hold register, recovery_req,
 scan enable and main_quiesce_req are low, and the alarm pair shows the
 fatal code. STATUS.FATAL_CAUSE names the cause and EVENTS.FATAL is set in
-the first FATAL cycle. Only rst_n leaves FATAL.
+the first FATAL cycle. fault_event pulses at an entry to FATAL with cause
+LIMIT, which is a rollback entry, and stays low at an entry with cause
+TIMEOUT or CRC. Only rst_n leaves FATAL.
 
 The alarm pair has two codes, shown below. Every other combination means
 a broken alarm wire.
@@ -609,7 +614,8 @@ zero.
 Command           Refused unless, in the access cycle
 ================  ===========================================================
 CKPT              the state is RUN and NC is not zero
-SELFTEST          the state is RUN, COMPARE_ON is high and no self-test runs
+SELFTEST          the state is RUN, COMPARE_ON is high and
+                  STATUS.SELFTEST_BUSY is low
 INJECT            as SELFTEST, and GROUP is below G
 CLEAR_ROLLBACKS   the state is RUN
 ================  ===========================================================
@@ -634,6 +640,9 @@ Where several requests meet in one cycle t, the outcome is:
   or CKPT_STOP.
 * A write to EVENTS in the cycle in which the same bit is set leaves the
   bit set.
+* A CTRL write accepted in the cycle of a mismatch event takes effect at
+  the end of that cycle, so the rollback entry is decided by the
+  ROLLBACK_LIMIT in force before the write.
 
 Reset
 =====
