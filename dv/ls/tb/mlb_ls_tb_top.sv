@@ -47,10 +47,11 @@ module mlb_ls_tb_top
   output logic                   alarm_p,
   output logic                   alarm_n,
 
-  // core upsets and quiesce lags
+  // core upsets, output differences and quiesce lags
   input logic                   flip_main,
   input logic                   flip_checker,
   input logic [INDEX_WIDTH-1:0] flip_index,
+  input logic [NUM_OUTPUTS-1:0] flip_checker_out,
   input logic [  LAG_WIDTH-1:0] main_ack_lag,
   input logic [  LAG_WIDTH-1:0] checker_ack_lag
 );
@@ -69,6 +70,7 @@ module mlb_ls_tb_top
   logic                   checker_rst_n;
   logic [ NUM_INPUTS-1:0] checker_in;
   logic [NUM_OUTPUTS-1:0] checker_out;
+  logic [NUM_OUTPUTS-1:0] checker_func_out;
   logic                   checker_quiesce_req;
   logic                   checker_quiesce_ack;
   logic                   checker_scan_en;
@@ -156,6 +158,10 @@ module mlb_ls_tb_top
   // ==========================================================================
   // Cores
   // ==========================================================================
+  // flip_checker_out inverts checker outputs at the subsystem's port alone,
+  // so the difference lasts only while it is high.
+  assign checker_out = checker_func_out ^ flip_checker_out;
+
   mlb_ls_tb_core #(
     .CHAINS     (CHAINS),
     .LENGTH     (LENGTH),
@@ -188,7 +194,7 @@ module mlb_ls_tb_top
     .scan_in    (checker_chain_in),
     .scan_out   (checker_chain_out),
     .func_in    (checker_in),
-    .func_out   (checker_out),
+    .func_out   (checker_func_out),
     .quiesce_req(checker_quiesce_req),
     .quiesce_ack(checker_quiesce_ack),
     .ack_lag    (checker_ack_lag),

@@ -275,6 +275,7 @@ class LsEnv:
         self.rst_schedule = {}
         self.rst_value = 0
         self.flips = {}
+        self.output_flips = {}
         self.stream_hold = None
         self.recovery_mode = "auto"
         self.recovery_rise = (1, 6)
@@ -303,7 +304,7 @@ class LsEnv:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "recovery_ack",
-                     "flip_main", "flip_checker", "flip_index"):
+                     "flip_main", "flip_checker", "flip_index", "flip_checker_out"):
             getattr(dut, name).value = 0
         dut.soc_in.value = 0
         self.set_ack_lag(ack_lag)
@@ -382,6 +383,7 @@ class LsEnv:
         dut.flip_checker.value = int(flip is not None and flip[0] == "checker")
         if flip is not None:
             dut.flip_index.value = flip[1]
+        dut.flip_checker_out.value = self.output_flips.pop(cycle, 0)
 
         # reset
         if cycle in self.rst_schedule:
@@ -472,6 +474,11 @@ class LsEnv:
         """Inverts flop index of one core ("main" or "checker") at the edge that ends the cycle."""
         assert cycle >= self.now, f"flip for cycle {cycle} asked in cycle {self.now}"
         self.flips[cycle] = (core, index)
+
+    def flip_checker_out(self, mask, cycle):
+        """Inverts the checker's outputs in mask at the subsystem's port for one cycle."""
+        assert cycle >= self.now, f"output flip for cycle {cycle} asked in cycle {self.now}"
+        self.output_flips[cycle] = self.output_flips.get(cycle, 0) ^ mask
 
     def reset(self, cycles=10, at=None):
         """Drives rst_n low for a number of cycles from cycle at; returns the first cycle after the reset."""
