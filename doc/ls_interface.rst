@@ -219,11 +219,17 @@ load if any group did not fire.
 A real mismatch in any group other than the flipped one during a
 self-test is a mismatch event as usual. It ends the self-test in the cycle
 of the rollback entry without loading SELFTEST_RESULT or setting
-SELFTEST_FAIL. A real difference in the flipped group during its one flip
-cycle is missed in that cycle, because the group's bit is taken as the
-flip's. A real difference in the flipped bit itself cancels the flip, so
-the group does not fire and the self-test reports it as failed. A
-difference that lasts longer is seen in the next cycle.
+SELFTEST_FAIL, and STATUS.SELFTEST_BUSY is low from the next cycle. A real
+difference in the flipped group during its one flip cycle is missed in
+that cycle, because the group's bit is taken as the flip's. A real
+difference in the flipped bit itself cancels the flip, so the group does
+not fire and the self-test reports it as failed. A difference that lasts
+longer is seen in the next cycle.
+
+The flip made in the cycle of a rollback entry still sets its bit in the
+group register one cycle later. The self-test has ended by then, so that
+bit is not excluded. It has no effect, because the state is then
+RB_WAIT_LOW or FATAL, where no mismatch event is taken.
 
 INJECT with group g flips the lowest output bit of group g in the cycle
 after the command's access cycle, and the set group bit in the cycle after

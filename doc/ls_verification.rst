@@ -31,7 +31,9 @@ register make up its state. The slow register reaches the outputs only
 when the counter wraps, so an upset there stays hidden from the output
 compare and only a checkpoint's state compare finds it. In the build with
 NUM_CHAINS = 0 the cores keep internal chains that the subsystem does not
-use.
+use. A further harness port inverts chosen bits of checker_out at the
+subsystem's port, for differences that last only the cycles in which it is
+driven.
 
 The environment ``dv/ls/tests/ls_env.py`` acts as the SoC. It drives
 soc_in with a stream that is a function of the main core's clock edges
@@ -103,7 +105,11 @@ Module                 Checks                                                  R
 test_ls_lockstep       a soft error in each core that reaches an output, in    L2
                        every build; INJECT in every group; SELFTEST with
                        every group passing and with one group's compare held
-                       at zero by the testbench; escalation by
+                       at zero by the testbench; SELFTEST ended by a
+                       checker_out difference of one cycle in the group
+                       after the flipped one, of two cycles in the flipped
+                       group and in the access cycle, the last at
+                       ROLLBACK_LIMIT 0; escalation by
                        ROLLBACK_LIMIT 0, 1 and 3 and by a second mismatch
                        after a rollback; a late quiesce; a mismatch in each
                        cycle of the stop; no added latency on main_in and

@@ -93,7 +93,15 @@ module mlb_ls_cmp_chk
 
     inject_seen       <= inject && rst_n;
     inject_seen_group <= inject_group;
-    flip_mark         <= walk_flips;
+
+    // A rollback entry drops the self-test with the mark of its last flip.
+    // That flip still sets its group bit one cycle later, when the state
+    // has left RUN and mismatch starts nothing.
+    if (!rst_n || abort) begin
+      flip_mark <= '0;
+    end else begin
+      flip_mark <= walk_flips;
+    end
 
     for (int g = 0; g < COMPARE_GROUPS; g++) begin
       if (step == STEP_WIDTH'(g + 2)) begin

@@ -7,7 +7,7 @@ from cocotb.handle import Force, Release
 
 from ls_env import (
     CAUSE_LIMIT, EV_CKPT_DONE, EV_CKPT_LATE, EV_FATAL, EV_ROLLBACK_DONE, EV_SELFTEST_FAIL, ST_CKPT_QUIESCE,
-    ST_FATAL, ST_RUN, LsEnv, status_fields,
+    ST_FATAL, ST_RB_WAIT_LOW, ST_RUN, LsEnv, status_fields,
 )
 
 LS_CONFIGS = {
@@ -18,6 +18,7 @@ LS_CONFIGS = {
     "test_inject_every_group":     ["default", "no_scan", "groups16", "odd", "chain1"],
     "test_selftest_pass":          ["default", "groups16", "odd", "delay1", "delay3"],
     "test_selftest_stuck_group":   ["default", "groups16", "odd"],
+    "test_selftest_cut_short":     ["default", "groups16", "odd", "delay1"],
     "test_escalation_limit0":      ["default", "no_scan"],
     "test_escalation_limit1":      ["short", "no_scan"],
     "test_escalation_limit3":      ["short", "no_scan"],
@@ -239,6 +240,65 @@ async def test_selftest_stuck_group(dut):
     await env.tick(1)
     assert not env.samples[-1].irq, "irq high after SELFTEST_FAIL was cleared"
     await expect_counts(env, 0, 0)
+    env.finish()
+
+
+@cocotb.test()
+async def test_selftest_cut_short(dut):
+    """Real differences of one or two cycles end a self-test with a flip made in the entry cycle."""
+    env = LsEnv(dut)
+    await env.start()
+    p = env.p
+    assert p.groups >= 4, "the cases need groups 0 to 3"
+    await settle(env)
+    await env.set_reg("CTRL", 15)
+
+    def lowest(group):
+        return 1 << p.group_bits(group)[0]
+
+    # (case, checker_out masks by offset from the SELFTEST access, entry
+    # offset, FIRST_MISMATCH). The last case runs at ROLLBACK_LIMIT 0.
+    cases = [
+        ("group 3 with the flip of group 2", {3: lowest(3)}, 4, 0b1100),
+        ("group 1 with its flip and after", {2: lowest(1) << 1, 3: lowest(1) << 1}, 4, 0b0110),
+        ("the last group in the access cycle", {0: lowest(p.groups - 1)}, 1, 1 << (p.groups - 1)),
+    ]
+    for number, (what, masks, entry, first) in enumerate(cases):
+        fatal = number == len(cases) - 1
+        if fatal:
+            await env.set_reg("CTRL", 0)
+        access = env.now + 6
+        for offset, mask in masks.items():
+            env.flip_checker_out(mask, access + offset)
+        command = cocotb.start_soon(env.command("SELFTEST", at=access))
+        status_read = cocotb.start_soon(env.read("STATUS", at=access + entry + 1))
+        error, cycle = await command
+        assert not error and cycle == access, f"{what}: SELFTEST in cycle {cycle} refused or late"
+        data, error, _ = await status_read
+        fault = env.first(lambda s: s.fault_event, access)
+        assert fault is not None and fault.cycle == access + entry + 1, \
+            f"{what}: fault_event in cycle {fault and fault.cycle}, expected {access + entry + 1}"
+
+        # the self-test is dropped at the entry, and the flip of that cycle starts nothing
+        status = status_fields(data)
+        state = ST_FATAL if fatal else ST_RB_WAIT_LOW
+        assert not error and status["state"] == state and not status["selftest_busy"], \
+            f"{what}: STATUS {status} after the entry"
+        await env.tick(p.delay + 8)
+        pulses = env.fault_pulses(access)
+        assert pulses == [fault.cycle], f"{what}: fault pulses in cycles {pulses}"
+        if not fatal:
+            await env.recovered()
+        seen = await env.reg("FIRST_MISMATCH")
+        assert seen == first, f"{what}: FIRST_MISMATCH 0x{seen:x}, expected 0x{first:x}"
+        assert await env.reg("MISMATCH_COUNT") == number + 1
+        assert await env.reg("SELFTEST_RESULT") == 0, f"{what}: an aborted self-test loaded its result"
+        events = await env.reg("EVENTS")
+        assert not events & 1 << EV_SELFTEST_FAIL, f"{what}: EVENTS 0x{events:x}"
+        if not fatal:
+            await env.write("FIRST_MISMATCH", 0xFFFF)
+            error, _ = await env.command("CLEAR_ROLLBACKS")
+            assert not error, f"{what}: CLEAR_ROLLBACKS refused"
     env.finish()
 
 
