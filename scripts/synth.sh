@@ -75,6 +75,23 @@ foreach clock [all_clocks] {
     puts "  [get_full_name $source]"
   }
 }
+
+puts "### clock periods"
+foreach clock [all_clocks] {
+  puts "  [get_name $clock] [get_property $clock period]"
+}
+
+# A path between two clocks is reported only where the constraints time it,
+# as with a maximum delay.
+puts "### clock crossings"
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {$launch ne $capture} {
+      report_checks -corner WC -path_delay max -from $launch -to $capture \
+        -group_path_count 1000 -endpoint_path_count 1 -digits 1
+    }
+  }
+}
 EOF
 
 # A block that times its hierarchical builds also lists the units on each

@@ -3,6 +3,7 @@
 # synth_report.py : area and timing tables from the flow reports
 # =============================================================================
 import argparse
+import fnmatch
 import re
 import sys
 from pathlib import Path
@@ -142,7 +143,7 @@ def read_paths(text):
     for block in text.split("Startpoint: ")[1:]:
         start = block.split()[0]
         end = re.search(r"Endpoint: (\S+)", block).group(1)
-        group = re.search(r"Path Group: (\S+)", block).group(1)
+        group = re.search(r"Path Group: (.+)$", block, re.M).group(1).strip()
         slack = float(re.search(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block).group(1))
         arrival = float(re.search(r"(-?[\d.]+)\s+data arrival time", block).group(1))
         levels = len(re.findall(r"^\s+\d+\s+[-\d.]+\s+[-\d.]+ [v^] \S+/\S+ \(", block, re.M))
@@ -172,6 +173,8 @@ def read_sta(path):
         "tns": float(re.search(r"tns max (-?[\d.]+)", summary).group(1)),
         "unconstrained": re.findall(r"^  (\S+)$", sections.get("setup check", ""), re.M),
         "clock sources": set(re.findall(r"^  (\S+)$", sections.get("clock sources", ""), re.M)),
+        "periods": {name: float(period) for name, period
+                    in re.findall(r"^  (\S+) ([\d.]+)$", sections.get("clock periods", ""), re.M)},
         "sections": sections,
     }
 
@@ -397,6 +400,44 @@ def budget_sta(work, variant):
     return sta
 
 
+def crossing_paths(text):
+    """Endpoint, slack and maximum-delay requirement of every crossing path."""
+    paths = []
+    for block in path_blocks(text):
+        bound = re.search(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+max_delay$", block, re.M)
+        paths.append({"end": re.search(r"Endpoint: (\S+)", block).group(1),
+                      "slack": float(re.search(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block).group(1)),
+                      "arrival": float(re.search(r"(-?[\d.]+)\s+data arrival time", block).group(1)),
+                      "bound": float(bound.group(1)) if bound else None})
+    return paths
+
+
+def check_crossings(variant, sta, crossings):
+    """Rows of the crossing table and the reasons the check fails."""
+    periods = sta["periods"]
+    bound = min(periods[clock] for clock in crossings["clocks"])
+    found = crossing_paths(sta["sections"].get("clock crossings", ""))
+    rows, errors = [], []
+    for path in crossings["paths"]:
+        mine = [p for p in found if fnmatch.fnmatchcase(p["end"], path["endpoint"])]
+        if not mine:
+            errors.append(f"{variant}: no bounded path to {path['label']}")
+            rows.append([variant, path["label"], 0, bound, "-", "-", "-"])
+            continue
+        unbounded = [p["end"] for p in mine if p["bound"] != bound]
+        errors += [f"{variant}: {end} is not bounded by {bound:g} ps" for end in unbounded]
+        worst = min(mine, key=lambda p: p["slack"])
+        if worst["slack"] < 0:
+            errors.append(f"{variant}: {path['label']} misses its bound by {-worst['slack']} ps")
+        rows.append([variant, path["label"], len(mine), bound,
+                     "-" if worst["bound"] is None else worst["bound"], worst["arrival"], worst["slack"]])
+    named = [p for p in found if any(fnmatch.fnmatchcase(p["end"], path["endpoint"])
+                                    for path in crossings["paths"])]
+    errors += [f"{variant}: crossing into {p['end']} is timed but not bounded"
+               for p in found if p not in named]
+    return rows, errors
+
+
 def budget_report(work, report):
     limit, clocks = report["limit"], report["clocks"]
     builds = {b["name"]: b["label"] for b in report["builds"]}
@@ -474,10 +515,20 @@ def budget_report(work, report):
     units = []
     failing = []
     unconstrained = []
+    periods = report.get("periods", {})
+    crossings = report.get("crossings")
+    crossing_rows = []
+    errors = []
     for build in builds:
         for kind in ("flat", "hier"):
             variant = f"{kind}_{build}"
             sta = budget_sta(work, variant)
+            errors += [f"{variant}: {clock} has a period of {sta['periods'].get(clock, 'none')}, not {period} ps"
+                       for clock, period in periods.items() if sta["periods"].get(clock) != period]
+            if crossings and build in crossings["builds"]:
+                rows, found = check_crossings(variant, sta, crossings)
+                crossing_rows += rows
+                errors += found
             worst = {p["group"]: p["slack"] for p in sta["groups"]}
             reg = {p["group"]: p["slack"] for p in sta["reg2reg"]}
             slacks.append([variant] + [source.get(clock, "-") for clock in clocks for source in (worst, reg)]
@@ -509,6 +560,16 @@ def budget_report(work, report):
     print("Unconstrained endpoints and ports from check_setup, clock outputs excepted")
     print(table(["Build", "Unconstrained"], unconstrained))
     print()
+    if crossings:
+        print("Bounded clock crossings at WC, worst endpoint of each, ps")
+        print(table(["Build", "Crossing", "Endpoints", "Bound", "Max delay", "Arrival", "Slack"],
+                    crossing_rows))
+        print()
+    for error in errors:
+        print(f"FAIL {error}")
+    if errors:
+        print()
+        failed = True
     if failing:
         print("Failing setup paths at WC, the worst 20 endpoints per clock of each build")
         for variant, block in failing:
