@@ -927,13 +927,15 @@ handshake. It leaves on ``sn_out`` one clk cycle later. The bridge passes
 one word per clk cycle while it holds words. A synchronizer that resolves
 late adds one cycle of its own clock to every figure in this section.
 
-Consecutive valid words must be at least one clk period apart. A stream
-with ``sn_in_clk`` at or below the clk frequency always keeps this rule,
-also with a valid word in every cycle, and with a faster ``sn_in_clk`` the
-tester inserts idle words. A stream that keeps the rule never overflows.
-Because the crossing can shift a word by one clk cycle, an idle gap can
-shrink by one cycle behind the bridge, so a stream for nodes behind a
-bridge keeps the scan spacing rule of section 8.5 with one more cycle.
+``sn_in_clk`` may run at any frequency up to 800 MHz (a period of
+1,250 ps), slower or faster than clk. Consecutive valid words must be at
+least one clk period apart. A stream with ``sn_in_clk`` at or below the clk
+frequency always keeps this rule, also with a valid word in every cycle,
+and with a faster ``sn_in_clk`` the tester inserts idle words. A stream
+that keeps the rule never overflows. Because the crossing can shift a word
+by one clk cycle, an idle gap can shrink by one cycle behind the bridge, so
+a stream for nodes behind a bridge keeps the scan spacing rule of section
+8.5 with one more cycle.
 
 Overflow
 --------

@@ -155,6 +155,14 @@ test_sn_plan           ABORT in each phase of the exit after a clean,          S
                        cycle after it, absent spare kinds' repair ports
 =====================  ======================================================  ==============
 
+The bridge tests run ``sn_in_clk`` from 5,000 ps down to 1,250 ps in the
+unit bench and from 4,375 ps down to 625 ps at the top level. The datasheet
+maximum is the fastest clock at which latency, pacing, overflow and both
+resets are tested. Only test_bridge_pacing runs the 625 ps clock. The
+period at which the constraints time ``sn_in_clk`` and the bounds on the
+bridge's clock crossings are checked by ``make synth`` (Scan network node
+implementation datasheet, section 3.2).
+
 Formal proofs
 =============
 

@@ -8,7 +8,7 @@ current_design mlb_sn_top
 # Clocks (ps)
 # =============================================================================
 set clk_period   3125
-set sn_in_period 3125
+set sn_in_period 1250
 
 create_clock -name clk       -period $clk_period   [get_ports clk]
 create_clock -name sn_in_clk -period $sn_in_period [get_ports sn_in_clk]
@@ -17,9 +17,10 @@ create_clock -name sn_in_clk -period $sn_in_period [get_ports sn_in_clk]
 create_generated_clock -name core_clk -source [get_ports clk] -divide_by 1 \
   [get_ports core_clk]
 
-# sn_in_clk is defined in every build so that sn_in_rst_n always carries a
-# delay. It has sinks only with IN_ASYNC = 1, where every crossing passes
-# mlb_sync, mlb_reset_sync or the Gray-coded FIFO pointers.
+# sn_in_clk runs at its datasheet maximum of 800 MHz. It is defined in every
+# build so that sn_in_rst_n always carries a delay, and has sinks only with
+# IN_ASYNC = 1, where every crossing passes mlb_sync, mlb_reset_sync or the
+# Gray-coded FIFO pointers.
 set_clock_groups -asynchronous -group {clk core_clk} -group {sn_in_clk}
 
 # The bus inputs belong to sn_in_clk only behind the bridge. The flow config
