@@ -19,13 +19,49 @@ create_generated_clock -name core_clk -source [get_ports clk] -divide_by 1 \
 
 # sn_in_clk runs at its datasheet maximum of 800 MHz. It is defined in every
 # build so that sn_in_rst_n always carries a delay, and has sinks only with
-# IN_ASYNC = 1, where every crossing passes mlb_sync, mlb_reset_sync or the
-# Gray-coded FIFO pointers.
-set_clock_groups -asynchronous -group {clk core_clk} -group {sn_in_clk}
+# IN_ASYNC = 1.
 
 # The bus inputs belong to sn_in_clk only behind the bridge. The flow config
 # sets SN_IN_ASYNC from the IN_ASYNC top-level parameter.
 set async_input [expr {[info exists ::env(SN_IN_ASYNC)] && $::env(SN_IN_ASYNC)}]
+
+# =============================================================================
+# Bridge clock crossings
+# =============================================================================
+# The clocks are not put in asynchronous groups, because OpenSTA lets
+# set_clock_groups override set_max_delay and would drop the bounds below. A
+# crossing not named here is timed as a synchronous path and shows up in the
+# reports.
+if {$async_input} {
+  set faster_period [expr {min($clk_period, $sn_in_period)}]
+
+  set write_pointer_sync [get_pins {g_bridge.u_bridge?u_write_pointer_sync?meta*/D}]
+  set read_pointer_sync  [get_pins {g_bridge.u_bridge?u_read_pointer_sync?meta*/D}]
+  set read_entry         [get_pins {g_bridge.u_bridge?out_entry*/D}]
+  set handshake_sync     [get_pins {g_bridge.u_bridge?u_handshake_sync?meta*/D}]
+  set hold_sync          [get_pins {g_bridge.u_bridge?u_hold_sync?meta*/D}]
+
+  # Gray pointers and FIFO read
+  # The Gray code holds only if all pointer bits reach the first synchronizer
+  # stage within one period of the faster clock, so that a sample is never
+  # more than one step from a pointer value. out_entry loads a word no
+  # earlier than the second clk edge after the first stage takes the pointer
+  # that names it, so the same bound keeps the word settled. Hold has no
+  # meaning between the two clocks.
+  set_max_delay $faster_period -ignore_clock_latency \
+    -from [get_clocks sn_in_clk] -to [concat $write_pointer_sync $read_entry]
+  set_max_delay $faster_period -ignore_clock_latency \
+    -from [get_clocks clk] -to $read_pointer_sync
+  set_false_path -hold -from [get_clocks sn_in_clk] -to [concat $write_pointer_sync $read_entry]
+  set_false_path -hold -from [get_clocks clk] -to $read_pointer_sync
+
+  # Handshake levels
+  # Each level passes its own two-flop mlb_sync and is held until the other
+  # side answers, so its delay is free. The reset synchronizers take ports
+  # timed on their own clock and need no exception.
+  set_false_path -from [get_clocks sn_in_clk] -to $handshake_sync
+  set_false_path -from [get_clocks clk] -to $hold_sync
+}
 
 # =============================================================================
 # Port environment and electrical limits
