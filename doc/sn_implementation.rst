@@ -33,12 +33,12 @@ Constraints
 ===========
 
 ``clk`` has a period of 3,125 ps (320 MHz). ``core_clk`` is generated from
-it at the output port. ``sn_in_clk`` is defined in every build, also with
-3,125 ps, and is asynchronous to clk, because every crossing passes the
-synchronizer wrapper or the bridge's Gray-coded pointers. Every input and
+it at the output port. ``sn_in_clk`` is defined in every build with a
+period of 1,250 ps, the maximum that the node datasheet allows (section
+11.1), and has sinks only in the build with the bridge. Every input and
 output has a maximum delay of 30 % and a minimum delay of 2 % (inputs) or
-1 % (outputs) of the period, against clk, or against sn_in_clk for the
-bus inputs and sn_in_rst_n in the build with the bridge. The one exception
+1 % (outputs) of the period of its clock, which is clk, or sn_in_clk for
+the bus inputs and sn_in_rst_n in the build with the bridge. The one exception
 is mem_rdata, which a memory launches on clk. Its minimum and maximum
 delays are both 218 ps, the clock-to-output of rd_out in the ASAP7 fakeram
 Liberty files, which give one typical corner that the flow uses at WC and
@@ -46,6 +46,38 @@ BC alike. Inputs are driven
 by ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF, with a fanout limit of
 32. The timing script fails on any endpoint without a constraint other
 than core_clk's sinks outside the node, and none is reported.
+
+Clock crossings
+---------------
+
+The paths between clk and sn_in_clk exist only in the bridge. They are
+constrained one by one, as listed below, and the two clocks are not
+declared asynchronous with ``set_clock_groups``. OpenSTA lets a clock group
+override ``set_max_delay`` on the same paths: with both in the constraints,
+``report_checks`` found no path into the bounded endpoints. Any other path
+between the clocks is timed as a synchronous path and shows up in the
+reports.
+
+==============================================  ==================  ====
+Path                                            Setup               Hold
+==============================================  ==================  ====
+write_pointer to u_write_pointer_sync, stage 1  max delay 1,250 ps  none
+read_pointer to u_read_pointer_sync, stage 1    max delay 1,250 ps  none
+FIFO memory to out_entry                        max delay 1,250 ps  none
+levels into u_handshake_sync and u_hold_sync    none                none
+==============================================  ==================  ====
+
+The bound is one period of the faster clock. It is set with
+``-ignore_clock_latency``, because OpenSTA has neither the
+``-datapath_only`` option nor ``set_bus_skew``. A Gray pointer whose bits
+all arrive within that time is never sampled more than one step from a
+value it held. out_entry loads a word no earlier than the second clk edge
+after the first synchronizer stage takes the pointer that names it, so the
+same bound keeps the word settled. Hold is not checked on these paths,
+because the clocks have no phase relation. Each handshake level passes its
+own two-flop ``mlb_sync`` and is held until the other side answers, so its
+delay is free. The reset synchronizers take rst_n and sn_in_rst_n from ports
+timed on their own clock, so no path crosses into them.
 
 Results
 =======
@@ -96,9 +128,9 @@ barrel rotator (about 175 cells).
 Timing
 ------
 
-No setup path fails at the slow corner at 320 MHz in any build. The table
-gives the worst setup slack after synthesis in picoseconds, from the flat
-builds.
+No setup path fails at the slow corner in any build, with clk at 320 MHz
+and sn_in_clk at 800 MHz. The table gives the worst setup slack after
+synthesis in picoseconds, from the flat builds.
 
 =======  ==============  ===============  ====================
 Build    Any path        Register to      sn_in_clk, register
@@ -107,17 +139,38 @@ Build    Any path        Register to      sn_in_clk, register
 default  +1,187          +2,184           none
 ch32     +1,187          +2,185           none
 bus32    +1,187          +2,098           none
-async    +1,187          +2,055           +2,601
+async    +490            +2,055           +726
 =======  ==============  ===============  ====================
 
-The worst path of every build is the collar's two-input select from a
-functional memory input to the memory output (func_mem_en to mem_en), a
-pass-through that spends 60 % of the period in the port budgets. The worst
-register-to-register paths are inside mlb_mbist_bira, from the record stage
-to the fail list. The longest cross-unit chain runs from sn_in_sop or
-sn_in_valid through mlb_sn_link and mlb_sn_scan to the register file, with
-over 1,350 ps to spare. Hold after synthesis is at least +36.7 ps at the
-fast corner with ideal clocks.
+The worst path of the builds without the bridge is the collar's two-input
+select from a functional memory input to the memory output (func_mem_en to
+mem_en), a pass-through that spends 60 % of the period in the port budgets.
+In the async build it runs from sn_in_sop into a FIFO memory entry, after
+an input delay of 375 ps. The worst register-to-register paths of clk are
+inside mlb_mbist_bira, from the record stage to the fail list. The longest
+cross-unit chain runs from sn_in_sop or sn_in_valid through mlb_sn_link and
+mlb_sn_scan to the register file, with over 1,330 ps to spare. Hold after
+synthesis with ideal clocks is at least +36.7 ps in the builds without the
+bridge. In the async build it is +10.9 ps, at the slow corner, from
+sn_in_rst_n to the bridge's reset_sample flop, whose minimum input delay is
+25 ps.
+
+The bounded clock crossings are listed below with their worst endpoint,
+setup at the slow corner, as measured by ``make synth``. Every path report
+shows a max_delay requirement of 1,250 ps in place of a capture clock edge.
+
+=============================  =========  =======  =======  =======  =======
+Crossing                       Endpoints  Arrival  Slack    Arrival  Slack
+                                          flat     flat     hier     hier
+=============================  =========  =======  =======  =======  =======
+write pointer to synchronizer  4          183.5    +1,047   141.2    +1,090
+read pointer to synchronizer   4          275.7    +955     139.1    +1,092
+FIFO memory to out_entry       18         332.5    +909     236.8    +994
+=============================  =========  =======  =======  =======  =======
+
+The report of ``make synth`` fails if a clock period differs from the
+block's data file, if a crossing in a build with the bridge has no bounded
+path or another bound, or if any other path between the clocks is timed.
 
 Layout
 ======
@@ -202,7 +255,10 @@ largest fanout, limit 32               32         32
 
 ``core_clk`` is the only endpoint without a delay, as after synthesis, and
 the check ignores it. The default build has no sinks on ``sn_in_clk``, which
-is defined so that ``sn_in_rst_n`` carries a delay.
+is defined so that ``sn_in_rst_n`` carries a delay. The layout above was
+made while the constraints gave ``sn_in_clk`` a period of 3,125 ps, as the
+table shows. No path of the default build starts or ends on that clock, so
+its present period of 1,250 ps changes no other figure.
 
 The worst setup and hold paths of this run were not read out beyond their
 slack.

@@ -267,7 +267,7 @@ in the last column.
 |---|---|---|---|
 | Node area, default build, flat | under 5,000 cells (plan limit) | 5,910 cells, missed | make synth-sn |
 | Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,589 cells, no unit within its budget | make synth-sn |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,055 ps or more | make synth-sn |
+| Worst setup slack, clk at 320 MHz and sn_in_clk at 800 MHz, slow corner, after synthesis, four builds | 0 or more | +490 ps, register to register +726 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
 | Top-level runs from random initial state, 11 configurations | all pass | 204 of 204 | make BLOCKS=sn test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
