@@ -34,17 +34,17 @@ Constraints
 
 ``clk`` has a period of 3,125 ps (320 MHz). ``core_clk`` is generated from
 it at the output port. ``sn_in_clk`` is defined in every build with a
-period of 1,250 ps, the maximum that the node datasheet allows (section
-11.1), and has sinks only in the build with the bridge. Every input and
-output has a maximum delay of 30 % and a minimum delay of 2 % (inputs) or
-1 % (outputs) of the period of its clock, which is clk, or sn_in_clk for
-the bus inputs and sn_in_rst_n in the build with the bridge. The one exception
-is mem_rdata, which a memory launches on clk. Its minimum and maximum
-delays are both 218 ps, the clock-to-output of rd_out in the ASAP7 fakeram
-Liberty files, which give one typical corner that the flow uses at WC and
-BC alike. Inputs are driven
-by ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF, with a fanout limit of
-32. The timing script fails on any endpoint without a constraint other
+period of 1,250 ps, the maximum that the node allows (Montbretia scan
+network node datasheet, section 11.1), and has sinks only in the build with
+the bridge. Every input and output has a maximum delay of 30 % and a
+minimum delay of 2 % (inputs) or 1 % (outputs) of the period of its clock,
+which is clk, or sn_in_clk for the bus inputs and sn_in_rst_n in the build
+with the bridge. The one exception is mem_rdata, which a memory launches
+on clk. Its minimum and maximum delays are both 218 ps, the clock-to-output
+of rd_out in the ASAP7 fakeram Liberty files, which give one typical corner
+that the flow uses at WC and BC alike. Inputs are driven by
+``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF, with a fanout limit of 32.
+The timing script fails on any endpoint without a constraint other
 than core_clk's sinks outside the node, and none is reported.
 
 Clock crossings
@@ -53,10 +53,10 @@ Clock crossings
 The paths between clk and sn_in_clk exist only in the bridge. They are
 constrained one by one, as listed below, and the two clocks are not
 declared asynchronous with ``set_clock_groups``. OpenSTA lets a clock group
-override ``set_max_delay`` on the same paths: with both in the constraints,
-``report_checks`` found no path into the bounded endpoints. Any other path
-between the clocks is timed as a synchronous path and shows up in the
-reports.
+override ``set_max_delay`` on the same paths. With both in the constraints
+of the flat async build, ``report_checks`` found no path into the bounded
+endpoints. Any other path between the clocks is timed as a synchronous path
+and shows up in the reports.
 
 ==============================================  ==================  ====
 Path                                            Setup               Hold
