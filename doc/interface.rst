@@ -136,14 +136,27 @@ WRSTN       The WIR returns to bypass, WBY and RACC clear and the
             register-access request drops. The WBR shift and update stages
             keep their contents, which reach no functional output until a
             test instruction is loaded. The wrapper becomes transparent
-            unless a run isolates it. A run in progress continues. An access
-            that was already executed keeps its effect.
+            unless a run isolates it. A run in progress continues. A
+            register access that WRSTN withdraws is executed whole or not at
+            all.
 ==========  ====================================================================
 
 An APB transfer that starts in the first cycle after rst_n rises is held by
 PREADY low until the synchronized reset ends, and then completes against
 the reset values. A 1500 instruction shifted in the first WRCK cycles after
 WRSTN rises takes effect normally.
+
+WRSTN withdraws a register-access request without waiting for the clk side.
+The access is executed if WRSTN falls more than one clk period after its
+UpdateWR edge, and an executed access keeps its effect. If WRSTN falls
+earlier, the access may or may not be executed, and RACC keeps no record of
+which because WRSTN clears it. At the rated clocks an access is therefore
+executed whenever WRSTN is launched from a later WRCK edge than its UpdateWR
+edge. The clk side acknowledges every request that it has seen, even after
+WRSTN has withdrawn it. This acknowledge drops within five clk cycles after
+WRSTN falls, and the next access must therefore be updated at least five clk
+cycles and two WRCK cycles after WRSTN falls. At the rated clocks the WIR
+load that WRSTN makes necessary takes longer than that.
 
 Integration rules
 -----------------

@@ -125,6 +125,8 @@ rst_n alone in mid-run and in handshakes     test_reset_mid_load, test_reset_mid
 WRSTN alone, WRCK stopped                    test_wrstn_mid_run, test_wrstn_mid_access,
                                              test_wrstn_first_access, test_wrck_stop_run,
                                              test_select_wir_drop
+WRSTN 0.4 to 26 ns after a 1500 update       test_wrstn_after_update,
+                                             test_wrstn_after_update_slow_clk
 wrapper modes and transparency               test_wrapper_transparency,
                                              test_wrapper_extest_inward,
                                              test_wrapper_extest_outward,

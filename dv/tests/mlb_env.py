@@ -161,8 +161,8 @@ class Clocks:
         self.clk = None
         self.wrck = None
 
-    def start_clk(self):
-        self.clk = Clock(self.dut.clk, CLK_PERIOD_PS, unit="ps", period_high=CLK_PERIOD_PS // 2)
+    def start_clk(self, period_ps=CLK_PERIOD_PS):
+        self.clk = Clock(self.dut.clk, period_ps, unit="ps", period_high=period_ps // 2)
         self.clk.start(start_high=False)
 
     async def start_wrck(self, phase_ps=0, period_ps=WRCK_PERIOD_PS):
@@ -576,7 +576,8 @@ class MlbEnv:
     # ------------------------------------------------------------------------
     # Bring-up
     # ------------------------------------------------------------------------
-    async def start(self, wrck=True, wrck_phase_ps=0, quiesce_delay=(3, 3), reset_delay=(3, 3)):
+    async def start(self, wrck=True, wrck_phase_ps=0, quiesce_delay=(3, 3), reset_delay=(3, 3),
+                    clk_period_ps=CLK_PERIOD_PS):
         dut = self.dut
         # WRSTN rises and falls before the clocks start. Silicon clears the
         # WIR and mode flops by level at power-up, but a simulator clears them
@@ -593,7 +594,7 @@ class MlbEnv:
         dut.fault_cell.value = 0
         dut.fault_value.value = 0
         dut.rst.value = 1
-        self.clocks.start_clk()
+        self.clocks.start_clk(clk_period_ps)
         self.watchdog = Watchdog(dut, self.watchdog_cycles)
         self.serial = SerialPort(dut)
         self.apb = ApbPort(dut)

@@ -92,7 +92,8 @@ MODULE_TESTS = {
     "test_wrapper": {
         "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_outward",
                     "test_wrapper_parallel", "test_wrapper_isolate_bypass", "test_wrapper_run_isolation",
-                    "test_wrstn_mid_run", "test_wrstn_mid_access", "test_rst_n_apb_burst"],
+                    "test_wrstn_mid_run", "test_wrstn_mid_access", "test_wrstn_after_update",
+                    "test_wrstn_after_update_slow_clk", "test_rst_n_apb_burst"],
     },
     "test_coverage_gaps": {
         "default": ["test_abort_in_check_cycle", "test_ring_pop_collision"],

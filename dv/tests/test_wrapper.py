@@ -5,11 +5,11 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from mlb_env import (
-    ID_VALUE, RACC_BUSY, RACC_WIDTH, REG, ST_BUSY,
-    ST_EXTEST_IN, ST_ISOLATE, WP_EXTEST_IN, WP_EXTEST_OUT, WS_BYPASS,
+    CLK_PERIOD_PS, ID_VALUE, RACC_BUSY, RACC_WIDTH, REG, ST_BUSY,
+    ST_EXTEST_IN, ST_ISOLATE, WP_EXTEST_IN, WP_EXTEST_OUT, WRCK_PERIOD_PS, WS_BYPASS,
     WS_EXTEST_IN, WS_EXTEST_OUT, WS_ISOLATE_BYPASS, WS_PRELOAD, WS_REG_ACCESS,
     MlbEnv, SerialPort,
 )
@@ -428,6 +428,72 @@ async def test_wrstn_mid_access(dut):
         assert await env.read_ok(env.apb, "SEED") == final
     dut._log.info("access executed before WRSTN at delays: %s", [d for d, hit in enumerate(outcomes) if hit])
     env.path.assert_clean("register access with WRSTN")
+
+
+async def wrstn_after_update(dut, seed, clk_period_ps, delays_ps):
+    """WRSTN falls each delay after a SEED write's UpdateWR edge and rises one WRCK cycle later."""
+    env = await setup(dut, seed=seed, watchdog_cycles=2000000, wrck_phase_ps=700, clk_period_ps=clk_period_ps)
+    serial = env.serial
+    rng = random.Random(seed)
+    withdrawn_executed = []
+    for delay in delays_ps:
+        old = rng.getrandbits(32) | 1
+        new = old ^ (rng.getrandbits(31) << 1 | 2)
+        await env.write_ok(env.apb, "SEED", old)
+        await serial.select_racc()
+        await serial.scan_dr(SerialPort.frame(1, REG["SEED"], new), RACC_WIDTH, capture=True, update=False)
+        await serial.cycle(0, update=1)
+
+        # WRSTN is synchronous to WRCK, so it falls and rises the same time after a WRCK edge
+        async def pulse():
+            await Timer(delay % WRCK_PERIOD_PS, unit="ps")
+            dut.WRSTN.value = 0
+            await RisingEdge(dut.WRCK)
+            await Timer(delay % WRCK_PERIOD_PS, unit="ps")
+            dut.WRSTN.value = 1
+
+        cycles = delay // WRCK_PERIOD_PS
+        await serial.idle(cycles)
+        task = cocotb.start_soon(pulse())
+        await serial.idle(2)
+        await task
+        serial.instruction = WS_BYPASS
+
+        label = f"clk {clk_period_ps} ps, WRSTN {delay} ps after UpdateWR"
+        out = await serial.load_wir(WS_REG_ACCESS)
+        assert out == 0b0001, f"{label}: WIR captured {out:04b}"
+        status = await serial.poll()
+        assert status == 0, f"{label}: first RACC capture 0x{status:010x}, expected all clear"
+        seed_now = await env.read_ok(env.apb, "SEED")
+        assert seed_now in (old, new), f"{label}: SEED 0x{seed_now:08x} is neither 0x{old:08x} nor 0x{new:08x}"
+        if delay > clk_period_ps:
+            assert seed_now == new, f"{label}: access not executed"
+        else:
+            withdrawn_executed.append(seed_now == new)
+
+        # next access
+        data, error = await serial.read(REG["SEED"])
+        assert not error and data == seed_now, f"{label}: 1500 read 0x{data:08x} error {error}"
+        final = rng.getrandbits(32) | 1
+        assert await serial.write(REG["SEED"], final) == 0, f"{label}: 1500 write refused"
+        assert await env.read_ok(env.apb, "SEED") == final, f"{label}: 1500 write lost"
+    assert any(withdrawn_executed), "no request withdrawn by WRSTN reached the clk side"
+    dut._log.info("withdrawn requests executed: %d of %d", sum(withdrawn_executed), len(withdrawn_executed))
+    env.path.assert_clean("register access with WRSTN after UpdateWR")
+
+
+@cocotb.test()
+async def test_wrstn_after_update(dut):
+    """Rated clocks, WRSTN within the WRCK input delays after the update and one WRCK cycle later."""
+    delays = list(range(400, 6001, 200)) + list(range(WRCK_PERIOD_PS + 400, WRCK_PERIOD_PS + 6001, 1400))
+    await wrstn_after_update(dut, 0x7A0A, CLK_PERIOD_PS, delays)
+
+
+@cocotb.test()
+async def test_wrstn_after_update_slow_clk(dut):
+    """clk at 80 MHz, so that the same delays fall within one or two clk cycles."""
+    delays = [cycles * WRCK_PERIOD_PS + offset for cycles in (0, 1) for offset in range(400, 6001, 400)]
+    await wrstn_after_update(dut, 0x7A0B, 12500, delays)
 
 
 @cocotb.test()

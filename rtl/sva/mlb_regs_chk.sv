@@ -100,8 +100,20 @@ module mlb_regs_chk
   // ==========================================================================
   // Register-access handshake
   // ==========================================================================
+  // WRSTN can withdraw a request after the clk side has seen it, and the
+  // access then still completes. Track a seen request until its acknowledge.
+  logic request_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ack) begin
+      request_seen <= 1'b0;
+    end else if (request_sync) begin
+      request_seen <= 1'b1;
+    end
+  end
+
   ack_after_request :
-  assert property (@(posedge clk) $rose(ack) |-> $past(request_sync));
+  assert property (@(posedge clk) $rose(ack) |-> $past(request_sync || request_seen));
 
   ack_held_while_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack && request_sync |=> ack);
