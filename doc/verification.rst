@@ -139,7 +139,7 @@ power-up from unknown values                 test_power_up_unknown (fourstate)
 production scan                              test_edt_sparse_cubes, test_edt_dense_cubes,
                                              test_edt_fault_verdict, test_edt_session_edges,
                                              test_edt_abort_marker, test_edt_abort_load,
-                                             test_edt_reload_mask
+                                             test_edt_reload_mask, test_edt_reset_load
 ===========================================  ==================================================
 
 The cover points of the plan are listed in

@@ -73,7 +73,7 @@ TEST_MODULES = {}
 # Production-scan tests
 EDT_TESTS = {
     "default": ["test_edt_sparse_cubes", "test_edt_fault_verdict", "test_edt_session_edges",
-                "test_edt_abort_marker", "test_edt_abort_load", "test_edt_reload_mask"],
+                "test_edt_abort_marker", "test_edt_abort_load", "test_edt_reload_mask", "test_edt_reset_load"],
     "short": ["test_edt_sparse_cubes"],
     "long": ["test_edt_dense_cubes"],
     "edt_nopar": ["test_edt_dense_cubes", "test_edt_fault_verdict", "test_edt_session_edges"],

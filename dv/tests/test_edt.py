@@ -633,3 +633,43 @@ async def test_edt_abort_load(dut):
     run, result = edt_expect(env, run, words)
     await edt_run(env, run, result, words, label="run after load aborts")
     finish(env)
+
+
+# =============================================================================
+# Reset
+# =============================================================================
+
+@cocotb.test()
+async def test_edt_reset_load(dut):
+    """rst_n in each of the first eight cycles of the second load, then a good run."""
+    env = await setup(dut)
+    rng = random.Random(0x4E57)
+    run = edt_config(env, windows=2, patterns=2, settle=2)
+    words = random_words(env, run, rng)
+    run, _ = edt_expect(env, run, words)
+
+    for cycle in range(8):
+        label = f"rst_n at R+{cycle} of the second load"
+        await program_edt(env, run)
+        await start_edt(env, words)
+        await wait_session(env)
+        while len(env.tester.load_starts) < 2:
+            await RisingEdge(dut.clk)
+        await wait_tester_edge(env, env.tester.load_starts[1] + cycle)
+        dut.rst_n.value = 0
+        await env.clk_cycles(6)
+        dut.rst_n.value = 1
+        status = await env.wait_idle()
+        await env.clk_cycles(4)
+        env.tester.stop()
+        env.monitor.stop()
+        env.ring = None
+        assert status == 0, f"{label}: STATUS 0x{status:x} after reset"
+        assert not int(dut.lbist_pass.value) and not int(dut.lbist_fail.value), f"{label}: verdict pins set"
+        assert not int(dut.WPO.value), f"{label}: WPO 0x{int(dut.WPO.value):02x} after reset"
+        assert len(env.tester.load_starts) == 2, f"{label}: {len(env.tester.load_starts)} loads began"
+
+    words = random_words(env, run, rng)
+    run, result = edt_expect(env, run, words)
+    await edt_run(env, run, result, words, label="run after resets in a load")
+    finish(env)

@@ -70,8 +70,10 @@ module mlb_edt_chk
   // ==========================================================================
   // Channels
   // ==========================================================================
+  // The sequencer still ticks in the first cycle of the synchronized reset,
+  // while inject is already gated off. The PRPG resets at that edge.
   mlb_edt_channel_on_tick :
-  assert property (@(posedge clk) ticking |-> inject == wpi[EDT_CHANNELS-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) ticking |-> inject == wpi[EDT_CHANNELS-1:0]);
 
   mlb_edt_channel_idle :
   assert property (@(posedge clk) !ticking |-> inject == '0);
