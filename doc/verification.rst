@@ -125,6 +125,8 @@ rst_n alone in mid-run and in handshakes     test_reset_mid_load, test_reset_mid
 WRSTN alone, WRCK stopped                    test_wrstn_mid_run, test_wrstn_mid_access,
                                              test_wrstn_first_access, test_wrck_stop_run,
                                              test_select_wir_drop
+WRSTN 0.4 to 26 ns after a 1500 update       test_wrstn_after_update,
+                                             test_wrstn_after_update_slow_clk
 wrapper modes and transparency               test_wrapper_transparency,
                                              test_wrapper_extest_inward,
                                              test_wrapper_extest_outward,
@@ -137,7 +139,7 @@ power-up from unknown values                 test_power_up_unknown (fourstate)
 production scan                              test_edt_sparse_cubes, test_edt_dense_cubes,
                                              test_edt_fault_verdict, test_edt_session_edges,
                                              test_edt_abort_marker, test_edt_abort_load,
-                                             test_edt_reload_mask
+                                             test_edt_reload_mask, test_edt_reset_load
 ===========================================  ==================================================
 
 The cover points of the plan are listed in
