@@ -104,6 +104,16 @@ through an integrated clock gate and belongs to the same domain. A
 that edge. ``WRCK`` runs at up to 50 MHz and is asynchronous to ``clk``. It
 may stop at any time, and it may never have run since power-up.
 
+Every signal that crosses between WRCK and clk is a level. The
+register-access request and acknowledge pass two-flop synchronizers and
+each holds until the other side has answered. The read data and error bit
+hold from the acknowledge until the next request and are sampled without a
+synchronizer once the acknowledge has been seen. The instruction decodes
+(inward EXTEST and the isolating bypass) pass two-flop synchronizers and
+hold while their instruction is active. The crossings therefore need no
+least clk frequency and work at any ratio of clk to WRCK. A slower clk only keeps a register access busy for longer, and the
+WRSTN rule of section 4.2 is given in cycles of both clocks.
+
 The WRCK-domain inputs are sampled at the rising edge of WRCK. WSO changes
 after a rising edge of WRCK or a change of SelectWIR, and otherwise holds
 until the next rising edge.
