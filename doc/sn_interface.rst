@@ -1007,7 +1007,10 @@ asserted while the handshake of an earlier reset is still running, unless
 ``sn_in_clk`` cycles plus 9 clk cycles after ``sn_in_rst_n`` rises, and at
 most 7 ``sn_in_clk`` cycles plus 5 clk cycles after the node leaves reset.
 After resets that overlap, the second handshake of section 11.3 can
-follow, and rst_n must also wait for its end. Overlapping resets, as at
+follow, and rst_n must also wait for its end. The last handshake ends at
+most 8 ``sn_in_clk`` cycles plus 9 clk cycles after the later of the two
+releases (the first ``sn_in_clk`` edge that samples sn_in_rst_n high, or
+the node leaving reset). Overlapping resets, as at
 power-up, may be released in either order. A node reset that breaks this
 rule can make the clk side clear its pointer on an acknowledge that the
 input side has already withdrawn, while the input side writes.

@@ -320,7 +320,6 @@ The area target is missed. The items below are open.
 | A core that never acknowledges holds the node | A disable or ABORT waits for quiesce_ack, so the node leaves such an entry only at rst_n. The datasheet asks the core to answer every quiesce_req. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
 | Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
-| No bound on a second bridge handshake | After overlapping resets the bridge can run its reset handshake twice. The integration rule asks rst_n to wait for the end of the second one, for which the datasheet gives no number. |
 | Protocol model cut to bus width 16 | The Murphi model leaves out the two-word header of width 8, register values, REFUSED and CAPTURE, and runs with a two-word FIFO. |
 | Repair chain and packet writes | A repair register write that commits between two shifts of the serial chain is taken. An integration rule forbids shifting the chain while packets write repair registers. |
 
