@@ -57,18 +57,18 @@ netlist.
 
 The mapped netlist contains the cells listed below.
 
-=========================  =======
-Cells                      Count
-=========================  =======
-XOR2, XNOR2                533
-NAND2, NAND3               444
-NOR2, NOR3                 282
-AOI21, AOI22, OAI21, OAI22 249
-INV1                       168
-BUF1                       64
-AND2, OR2                  51
-DFF                        128
-=========================  =======
+==========================  =======
+Cells                       Count
+==========================  =======
+XOR2, XNOR2                 533
+NAND2, NAND3                444
+NOR2, NOR3                  282
+AOI21, AOI22, OAI21, OAI22  249
+INV1                        168
+BUF1                        64
+AND2, OR2                   51
+DFF                         128
+==========================  =======
 
 Pattern application
 ===================
@@ -120,16 +120,16 @@ Results
 
 The figures below were measured by ``make faultcov``.
 
-=========================  ===============  ========
-Figure                     Result           Target
-=========================  ===============  ========
-Stuck-at coverage          99.83 %          90 %
-Stuck-at faults detected   9,989 of 10,006
-Transition coverage        96.94 %          70 %
-Transition faults detected 9,700 of 10,006
-Aliased sampled faults     0 of 2,000       0
-Run time                   5 min 7 s
-=========================  ===============  ========
+==========================  ===============  ========
+Figure                      Result           Target
+==========================  ===============  ========
+Stuck-at coverage           99.83 %          90 %
+Stuck-at faults detected    9,989 of 10,006
+Transition coverage         96.94 %          70 %
+Transition faults detected  9,700 of 10,006
+Aliased sampled faults      0 of 2,000       0
+Run time                    5 min 7 s
+==========================  ===============  ========
 
 No weighted setting was run, because weight 0 meets both targets with a
 wide margin.

@@ -169,17 +169,17 @@ CORE_AREA, CTS_ARGS and the buffer allowance are the subsystem's own, in
 ``syn/ls_config.mk``, and the others are shared from ``syn/flow.mk``.
 Other layout settings are the flow's defaults for ASAP7.
 
-=====================  ==================  ==============================================
-Setting                Value               Effect
-=====================  ==================  ==============================================
-DIE_AREA               0 0 44 54 um        die of 44 x 54 um
-CORE_AREA              2 2 42 52 um        core of 40 x 50 um
-MACRO_PLACE_HALO       2 2 um              keep-out around the macro
-PLACE_DENSITY          0.60                global placement target density
-HOLD_SLACK_MARGIN      5 ps                hold repair margin over estimated parasitics
-CTS_ARGS               -repair_clock_nets  clock tree without sink clustering
-MLB_MAX_BUFFER_PERCENT 40 %                buffers that timing repair may add
-=====================  ==================  ==============================================
+======================  ==================  ==============================================
+Setting                 Value               Effect
+======================  ==================  ==============================================
+DIE_AREA                0 0 44 54 um        die of 44 x 54 um
+CORE_AREA               2 2 42 52 um        core of 40 x 50 um
+MACRO_PLACE_HALO        2 2 um              keep-out around the macro
+PLACE_DENSITY           0.60                global placement target density
+HOLD_SLACK_MARGIN       5 ps                hold repair margin over estimated parasitics
+CTS_ARGS                -repair_clock_nets  clock tree without sink clustering
+MLB_MAX_BUFFER_PERCENT  40 %                buffers that timing repair may add
+======================  ==================  ==============================================
 
 Sink clustering is turned off because the clustered tree had one more
 buffer level to the flops, about 16 ps more insertion delay at WC, and so

@@ -141,7 +141,7 @@ test_sn_reset          each node's rst_n alone in mid-packet and mid-stream,   S
 test_sn_bridge         latency, pacing at and past the rule, overflow and its  N8, M2
                        marker, WRITE and SCAN packets cut at the bridge, the
                        scan spacing rule behind the bridge
-test_sn_coverage_gaps  a status write-one-to-clear meeting a stray update,    none
+test_sn_coverage_gaps  a status write-one-to-clear meeting a stray update,     none
                        one sparse cell more than the fail list holds, ABORT
                        at each edge across the end of a test and of a
                        verify pass
