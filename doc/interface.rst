@@ -123,12 +123,13 @@ Reset       Effect
 ==========  ====================================================================
 rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
             is high, because both have reset value one. core_clk runs free,
-            core_scan_en is low, quiesce_req, lbist_pass, lbist_fail and irq
-            are low, and every register takes its reset value. PREADY is low
-            while the synchronized reset is active and in the first clk
-            cycle after it ends. After reset the
-            controller waits for core_reset_ack high, releases the isolation,
-            drops core_reset_req, and waits for core_reset_ack low. Until then
+            also under inward EXTEST until the release below has ended
+            (section 5.3). core_scan_en is low, quiesce_req, lbist_pass,
+            lbist_fail and irq are low, and every register takes its reset
+            value. PREADY is low while the synchronized reset is active and
+            in the first clk cycle after it ends. After reset the controller
+            waits for core_reset_ack high, releases the isolation, drops
+            core_reset_req, and waits for core_reset_ack low. Until then
             STATUS.BUSY reads one and START is refused. A 1500 register access
             that was raised before or during the reset completes with the
             error bit and is not executed.
@@ -235,9 +236,23 @@ outward EXTEST (0x4, 0x5)  soc_func_in[i]                update stage
 otherwise                  soc_func_in[i]                core_func_out[j]
 =========================  ============================  =========================
 
-While an inward EXTEST instruction is active and no run is in progress, the
-clk domain stops ``core_clk`` through a synchronizer, so the core is static
-while its inputs are driven and its outputs captured.
+While an inward EXTEST instruction is active and the controller is idle,
+the clk domain stops ``core_clk`` through a synchronizer, so the core is
+static while its inputs are driven and its outputs captured. A run and the
+release after rst_n need the core to answer their handshakes, so core_clk
+runs free through them as in section 7. The timing is given below.
+
+=================================  ===========================================
+Event                              core_clk under inward EXTEST
+=================================  ===========================================
+START passes the check             first pulse at the clk edge after the one
+                                   at which quiesce_req rises
+run ends                           last pulse at the clk edge at which
+                                   STATUS.DONE is set
+rst_n                              runs free from the reset, last pulse at the
+                                   clk edge at which STATUS.BUSY falls
+START refused                      no pulse
+=================================  ===========================================
 
 Register access over 1500
 -------------------------

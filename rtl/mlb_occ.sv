@@ -37,6 +37,7 @@ module mlb_occ
   logic                          gate_enable_next;
   logic                          scan_enable_next;
   logic                          extest_in;
+  logic                          free_run;
 
   // ==========================================================================
   // Inward EXTEST decode
@@ -49,6 +50,10 @@ module mlb_occ
   );
 
   assign regs.extest_in = extest_in;
+
+  // A run or a release keeps core_clk free under inward EXTEST, so that the
+  // core can answer the quiesce and reset handshakes on its own clock.
+  assign free_run       = !extest_in || occ.active;
 
   // ==========================================================================
   // Cadence state machine
@@ -65,7 +70,7 @@ module mlb_occ
 
     unique case (state)
       OCC_FREE: begin
-        gate_enable_next = !extest_in;
+        gate_enable_next = free_run;
         if (occ.run) begin
           state_next       = OCC_HOLD;
           gate_enable_next = 1'b0;
@@ -75,7 +80,7 @@ module mlb_occ
       OCC_HOLD: begin
         if (!occ.run) begin
           state_next       = OCC_FREE;
-          gate_enable_next = !extest_in;
+          gate_enable_next = free_run;
         end else if (occ.load) begin
           state_next       = OCC_SHIFT;
           count_next       = '0;
@@ -90,7 +95,7 @@ module mlb_occ
           if (!occ.run) begin
             state_next       = OCC_FREE;
             scan_enable_next = 1'b0;
-            gate_enable_next = !extest_in;
+            gate_enable_next = free_run;
           end else if (occ.last_shift) begin
             scan_enable_next = 1'b0;
             if (!occ.capture) begin
@@ -110,7 +115,7 @@ module mlb_occ
       OCC_SETTLE: begin
         if (!occ.run) begin
           state_next       = OCC_FREE;
-          gate_enable_next = !extest_in;
+          gate_enable_next = free_run;
         end else if (count == SETTLE_WIDTH'(1)) begin
           state_next       = OCC_CAPTURE;
           gate_enable_next = 1'b1;
@@ -128,7 +133,7 @@ module mlb_occ
       OCC_GAP: begin
         if (!occ.run) begin
           state_next       = OCC_FREE;
-          gate_enable_next = !extest_in;
+          gate_enable_next = free_run;
         end else begin
           state_next = OCC_HOLD;
         end

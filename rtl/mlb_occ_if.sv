@@ -8,6 +8,7 @@ interface mlb_occ_if;
   // Requests, from mlb_seq
   // --------------------------------------------------------------------------
   logic run;
+  logic active;
   logic load;
   logic last_shift;
   logic capture;
@@ -22,6 +23,7 @@ interface mlb_occ_if;
 
   modport seq(
       output run,
+      output active,
       output load,
       output last_shift,
       output capture,
@@ -33,6 +35,7 @@ interface mlb_occ_if;
 
   modport occ(
       input run,
+      input active,
       input load,
       input last_shift,
       input capture,

@@ -287,6 +287,7 @@ module mlb_seq
   assign occ.run        = (state == SEQ_ENTRY) || (state == SEQ_ROTATE) || in_pattern
                           || (state == SEQ_FINAL_ROTATE);
   assign occ.load = load_issue;
+  assign occ.active = (state != SEQ_IDLE) && (state_next != SEQ_IDLE);
   assign occ.last_shift = shift_done;
   assign occ.capture = !final_load;
 

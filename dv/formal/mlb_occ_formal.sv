@@ -8,6 +8,7 @@ module mlb_occ_formal
   input logic                    clk,
   input logic                    rst_n,
   input logic                    run,
+  input logic                    active,
   input logic                    load,
   input logic                    last_shift,
   input logic                    capture,
@@ -33,6 +34,7 @@ module mlb_occ_formal
   logic core_scan_en;
 
   assign occ_if.run        = run;
+  assign occ_if.active     = active;
   assign occ_if.load       = load;
   assign occ_if.last_shift = last_shift;
   assign occ_if.capture    = capture;

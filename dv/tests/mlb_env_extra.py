@@ -275,6 +275,48 @@ class InputStirrer:
 
 
 # =============================================================================
+# Handshake traces
+# =============================================================================
+
+class EdgeRecorder:
+    """Samples the named signals after every clk edge while enabled."""
+
+    def __init__(self, dut, names, safe_out_value=None):
+        self.dut = dut
+        self.names = names
+        self.safe_out = safe_out_value
+        self.rows = []
+        self.enabled = False
+        cocotb.start_soon(self._run())
+
+    def start(self):
+        self.rows = []
+        self.enabled = True
+
+    def stop(self):
+        self.enabled = False
+        return self.rows
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.enabled:
+                continue
+            await ReadOnly()
+            row = {name: int(getattr(dut, name).value) for name in self.names}
+            if self.safe_out is not None:
+                soc_out = int(dut.soc_func_out.value)
+                row["isolated"] = int(soc_out == self.safe_out and int(dut.core_func_out.value) != soc_out)
+            self.rows.append(row)
+
+
+def first_edge(rows, name, value, after=-1):
+    """First row index above after at which name has value, or None."""
+    return next((e for e in range(after + 1, len(rows)) if rows[e][name] == value), None)
+
+
+# =============================================================================
 # Reload run driver
 # =============================================================================
 

@@ -90,7 +90,8 @@ MODULE_TESTS = {
                     "test_abort_launch_capture", "test_wrck_stop_racc", "test_done_irq_timing"],
     },
     "test_wrapper": {
-        "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_outward",
+        "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_inward_run",
+                    "test_wrapper_extest_inward_reset", "test_wrapper_extest_outward",
                     "test_wrapper_parallel", "test_wrapper_isolate_bypass", "test_wrapper_run_isolation",
                     "test_wrstn_mid_run", "test_wrstn_mid_access", "test_rst_n_apb_burst"],
     },

@@ -8,12 +8,12 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from mlb_env import (
-    ID_VALUE, RACC_BUSY, RACC_WIDTH, REG, ST_BUSY,
+    CMD_START, CODE_ERR_CHAIN_LENGTH, ID_VALUE, RACC_BUSY, RACC_WIDTH, REG, ST_BUSY, ST_DONE,
     ST_EXTEST_IN, ST_ISOLATE, WP_EXTEST_IN, WP_EXTEST_OUT, WS_BYPASS,
     WS_EXTEST_IN, WS_EXTEST_OUT, WS_ISOLATE_BYPASS, WS_PRELOAD, WS_REG_ACCESS,
-    MlbEnv, SerialPort,
+    MlbEnv, SerialPort, status_code,
 )
-from mlb_env_extra import EdgeApb, FunctionalPath, InputStirrer, WrapperChain
+from mlb_env_extra import EdgeApb, EdgeRecorder, FunctionalPath, InputStirrer, WrapperChain, first_edge
 
 
 # =============================================================================
@@ -191,6 +191,85 @@ async def test_wrapper_extest_inward(dut):
     assert all(rows), "core_clk not free after inward EXTEST"
     await env.clk_cycles(20)
     env.path.assert_clean("bypass after inward EXTEST")
+
+
+@cocotb.test()
+async def test_wrapper_extest_inward_run(dut):
+    env = await setup(dut, seed=0x7A0A)
+    env.path.mode = None
+    await env.serial.load_wir(WS_EXTEST_IN)
+    status = await status_after_sync(env)
+    assert status & ST_EXTEST_IN, f"STATUS 0x{status:x} under WS_EXTEST_IN"
+    names = ("core_clk", "core_scan_en", "quiesce_req", "core_reset_req", "irq")
+    recorder = EdgeRecorder(dut, names, env.safe_out)
+
+    # a refused START moves nothing
+    recorder.start()
+    await env.write_ok(env.apb, "SEED", 0x5EED0E57)
+    await env.write_ok(env.apb, "CHAIN_LENGTH", 0)
+    await env.write_ok(env.apb, "CMD", CMD_START)
+    await env.clk_cycles(20)
+    rows = recorder.stop()
+    status = await env.read_ok(env.apb, "STATUS")
+    assert status & ST_DONE and status_code(status) == CODE_ERR_CHAIN_LENGTH, f"STATUS 0x{status:x}"
+    moved = [e for e, row in enumerate(rows) if row["core_clk"] or row["quiesce_req"] or row["isolated"]]
+    assert not moved, f"refused START moved the core side at edges {moved[:8]}"
+
+    # a run keeps core_clk free through its handshakes
+    run, result = env.expect(env.run_config(windows=1, patterns=1, settle=2, seed=0x5EED0E57, chain_length=4))
+    recorder.start()
+    await env.full_run(env.apb, run, result, label="run under inward EXTEST")
+    await env.clk_cycles(24)
+    rows = recorder.stop()
+    request = first_edge(rows, "quiesce_req", 1)
+    isolate = first_edge(rows, "isolated", 1)
+    reset = first_edge(rows, "core_reset_req", 1, isolate or 0)
+    done = first_edge(rows, "irq", 1, reset or 0)
+    assert None not in (request, isolate, reset, done), f"edges {request}, {isolate}, {reset}, {done}"
+    pulses = [e for e, row in enumerate(rows) if row["core_clk"]]
+    dut._log.info("quiesce_req %d, isolate %d, core_reset_req %d, DONE %d, pulses %d to %d", request, isolate,
+                  reset, done, pulses[0], pulses[-1])
+    early = [e for e in pulses if e <= request]
+    assert not early, f"core_clk pulses at {early} before quiesce_req rose at edge {request}"
+    entry = [e for e in range(request + 1, isolate + 2) if not rows[e]["core_clk"]]
+    assert not entry, f"core_clk stopped at edges {entry[:8]} of the entry (quiesce_req {request}, isolate {isolate})"
+    assert not rows[isolate + 2]["core_clk"], f"core_clk pulse two edges after isolate rose at {isolate}"
+    exit_stops = [e for e in range(reset + 1, done + 1) if not rows[e]["core_clk"]]
+    assert not exit_stops, f"core_clk stopped at edges {exit_stops[:8]} of the exit (request {reset}, DONE {done})"
+    late = [e for e in pulses if e > done]
+    assert not late, f"core_clk pulses at {late[:8]} after DONE at edge {done}"
+    status = await env.read_ok(env.apb, "STATUS")
+    assert status & ST_EXTEST_IN and not status & ST_BUSY, f"STATUS 0x{status:x} after the run"
+
+
+@cocotb.test()
+async def test_wrapper_extest_inward_reset(dut):
+    env = await setup(dut, seed=0x7A0B)
+    env.path.mode = None
+    env.core_reset.rise_delay = 6
+    await env.serial.load_wir(WS_EXTEST_IN)
+    status = await status_after_sync(env)
+    assert status & ST_EXTEST_IN, f"STATUS 0x{status:x} under WS_EXTEST_IN"
+    rows = await core_clk_rows(env, 16)
+    assert not any(rows), "core_clk runs under inward EXTEST before rst_n"
+
+    # the release handshake runs core_clk free until the controller is idle
+    dut.rst_n.value = 0
+    await env.clk_cycles(8)
+    recorder = EdgeRecorder(dut, ("core_clk", "core_reset_req", "core_reset_ack"))
+    recorder.start()
+    dut.rst_n.value = 1
+    await env.clk_cycles(80)
+    rows = recorder.stop()
+    answer = first_edge(rows, "core_reset_ack", 1)
+    fall = first_edge(rows, "core_reset_ack", 0, answer)
+    assert None not in (answer, fall), f"release acknowledge edges {answer}, {fall}"
+    stops = [e for e in range(0, fall + 4) if not rows[e]["core_clk"]]
+    assert not stops, f"core_clk stopped at edges {stops[:8]} of the release (acknowledge {answer} to {fall})"
+    late = [e for e in range(fall + 4, len(rows)) if rows[e]["core_clk"]]
+    assert not late, f"core_clk pulses at {late[:8]} after the release ended (acknowledge fell at {fall})"
+    status = await env.read_ok(env.apb, "STATUS")
+    assert status & ST_EXTEST_IN and not status & ST_BUSY, f"STATUS 0x{status:x} after the release"
 
 
 # =============================================================================

@@ -20,6 +20,7 @@ module mlb_occ_chk
 
   // sequencer interface
   input logic run,
+  input logic active,
   input logic load,
   input logic ready,
   input logic free,
@@ -133,10 +134,12 @@ module mlb_occ_chk
   // Free running and inward EXTEST
   // ==========================================================================
   extest_stops_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) free && extest_in |=> !gate_enable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free && extest_in && !active |=> !gate_enable);
 
   free_clock_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) free && !extest_in && !run |=> gate_enable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free && (!extest_in || active) && !run |=> gate_enable);
 
   free_scan_enable_low :
   assert property (@(posedge clk) disable iff (!rst_n) free |-> !core_scan_en);
@@ -159,6 +162,7 @@ bind mlb_occ mlb_occ_chk u_mlb_occ_chk (
   .settle      (regs.settle),
   .extest_in   (extest_in),
   .run         (occ.run),
+  .active      (occ.active),
   .load        (occ.load),
   .ready       (occ.ready),
   .free        (occ.free),
