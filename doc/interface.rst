@@ -128,8 +128,14 @@ rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
             lbist_fail and irq are low, and every register takes its reset
             value. PREADY is low while the synchronized reset is active and
             in the first clk cycle after it ends. After reset the controller
-            waits for core_reset_ack high, releases the isolation, drops
-            core_reset_req, and waits for core_reset_ack low. Until then
+            waits for a core_reset_ack high that answers its request,
+            releases the isolation, drops core_reset_req, and waits for
+            core_reset_ack low and then for quiesce_ack low. An acknowledge
+            that was high while core_reset_req was low before the reset
+            answers the earlier request, and the controller takes
+            core_reset_ack only after it has fallen and risen again. The SoC
+            must therefore answer every level of core_reset_req, also a low
+            level that the reset cuts short. Until the release has ended
             STATUS.BUSY reads one and START is refused. A 1500 register access
             that was raised before or during the reset completes with the
             error bit and is not executed.

@@ -108,9 +108,11 @@ module mlb_regs
     .sync_o (regs.quiesce_ack)
   );
 
+  // runs through rst_n, so that the release after reset sees the acknowledge
+  // that the SoC still gives to a request from before the reset
   mlb_sync u_sync_core_reset_ack (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .async_i(core_reset_ack),
     .sync_o (regs.core_reset_ack)
   );

@@ -58,6 +58,8 @@ module mlb_seq
   logic                                 end_seed_error;
   logic                                 edt_run;
   logic                                 isolate;
+  logic                                 reset_ack_stale;
+  logic                                 reset_answered;
   logic                                 done_event;
   logic       [  STATUS_CODE_WIDTH-1:0] code;
   logic       [    NUM_WINDOWS_MAX-1:0] fail_map;
@@ -156,7 +158,7 @@ module mlb_seq
 
     unique case (state)
       SEQ_RELEASE_ACK: begin
-        if (regs.core_reset_ack) begin
+        if (reset_answered) begin
           state_next = SEQ_RELEASE_DROP;
         end
       end
@@ -165,9 +167,15 @@ module mlb_seq
         state_next = SEQ_RELEASE_LOW;
       end
 
+      // after rst_n quiesce_req is already low, and the release waits for
+      // the acknowledge of a request from before the reset to fall
       SEQ_RELEASE_LOW: begin
         if (!regs.core_reset_ack) begin
-          state_next = quiesce_req ? SEQ_QUIESCE_LOW : SEQ_IDLE;
+          if (quiesce_req) begin
+            state_next = SEQ_QUIESCE_LOW;
+          end else if (!regs.quiesce_ack) begin
+            state_next = SEQ_IDLE;
+          end
         end
       end
 
@@ -240,6 +248,19 @@ module mlb_seq
   end
 
   // ==========================================================================
+  // Core reset acknowledge from before rst_n
+  // ==========================================================================
+  // Not reset, like the acknowledge synchronizer in mlb_regs, because it must
+  // carry across rst_n that core_reset_ack is still high from a request that
+  // fell before the reset. The reset raises core_reset_req again, and the
+  // release takes no acknowledge until that one has fallen.
+  always_ff @(posedge clk) begin
+    reset_ack_stale <= regs.core_reset_ack && (reset_ack_stale || !core_reset_req);
+  end
+
+  assign reset_answered = regs.core_reset_ack && !reset_ack_stale;
+
+  // ==========================================================================
   // Handshakes and isolation
   // ==========================================================================
   // isolate and core_reset_req come out of reset high, so a reset in
@@ -270,7 +291,7 @@ module mlb_seq
         isolate <= 1'b1;
         edt_run <= EDT_EN && (regs.mode == MODE_EDT);
       end
-      if (state == SEQ_RELEASE_ACK && regs.core_reset_ack) begin
+      if (state == SEQ_RELEASE_ACK && reset_answered) begin
         isolate <= 1'b0;
         edt_run <= 1'b0;
       end

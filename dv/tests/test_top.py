@@ -17,6 +17,7 @@ from mlb_env import (
     ST_FAIL, ST_ISOLATE, ST_PASS, ST_RELOADED, WRCK_PERIOD_PS, WS_BYPASS,
     WS_EXTEST_IN, WS_REG_ACCESS, MlbEnv, SerialPort, status_code,
 )
+from mlb_env_extra import EdgeRecorder, answer_each_level, first_edge
 
 
 # =============================================================================
@@ -474,6 +475,91 @@ async def test_reset_core_reset_wait(dut):
     await check_in_reset(env, "reset in the core-reset wait")
     await release_and_check(env, "reset in the core-reset wait")
     await good_run(env, "run after reset in the core-reset wait")
+
+
+@cocotb.test()
+async def test_reset_old_core_reset_ack(dut):
+    env = await setup(dut)
+    soc = env.core_reset
+    answer = cocotb.start_soon(answer_each_level(soc, 3, 14))
+    run, _ = env.expect(env.run_config(windows=1, patterns=2, seed=0x0AC1D5E7))
+    await env.program(env.apb, run)
+    await env.start_run(env.apb)
+
+    # the SoC lowers core_reset_ack 14 cycles after the exit drops core_reset_req,
+    # and rst_n falls for 8 cycles three cycles after the drop
+    await wait_signal(env, dut.core_reset_req, 1)
+    await wait_signal(env, dut.core_reset_req, 0)
+    await env.clk_cycles(2)
+    assert int(dut.core_reset_ack.value), "core_reset_ack fell before rst_n"
+    env.monitor.stop()
+    recorder = EdgeRecorder(dut, ("core_reset_req", "core_reset_ack"), env.safe_out)
+    recorder.start()
+    dut.rst_n.value = 0
+    await env.clk_cycles(8)
+    dut.rst_n.value = 1
+    await env.wait_idle()
+    idle = len(recorder.rows)
+    await env.clk_cycles(100)
+    rows = recorder.stop()
+
+    request = first_edge(rows, "core_reset_req", 1)
+    old_fall = first_edge(rows, "core_reset_ack", 0)
+    new_rise = first_edge(rows, "core_reset_ack", 1, old_fall or 0)
+    assert None not in (request, old_fall, new_rise), f"acknowledge edges {request}, {old_fall}, {new_rise}"
+    isolated = first_edge(rows, "isolated", 1)
+    released = first_edge(rows, "isolated", 0, isolated)
+    dropped = first_edge(rows, "core_reset_req", 0, request)
+    assert released > new_rise, (
+        f"isolation released at edge {released}, before the acknowledge of the request after rst_n "
+        f"(old one fell at {old_fall}, new one rose at {new_rise})"
+    )
+    assert dropped > new_rise, f"core_reset_req dropped at edge {dropped} before its acknowledge at {new_rise}"
+    after = [e for e in range(idle, len(rows)) if rows[e]["core_reset_req"] or rows[e]["core_reset_ack"]]
+    assert not after, f"core reset handshake active at edges {after[:8]} after the controller went idle at {idle}"
+
+    answer.kill()
+    soc.auto = True
+    await good_run(env, "run after reset with an old core_reset_ack")
+
+
+@cocotb.test()
+async def test_reset_old_quiesce_ack(dut):
+    env = await setup(dut, quiesce_delay=(3, 400))
+    run, _ = env.expect(env.run_config(windows=1, patterns=20, seed=0x51A1E0AC))
+    await env.program(env.apb, run)
+    await env.start_run(env.apb)
+    await first_load_edge(env)
+    assert int(dut.quiesce_ack.value), "quiesce_ack low in the first load"
+    env.monitor.stop()
+    recorder = EdgeRecorder(dut, ("quiesce_req", "quiesce_ack"), env.safe_out)
+    recorder.start()
+    dut.rst_n.value = 0
+    await env.clk_cycles(8)
+    dut.rst_n.value = 1
+
+    # software starts the next run as soon as BUSY falls
+    for _ in range(2000):
+        status, error = await env.apb.read(REG["STATUS"])
+        if not error and not status & ST_BUSY:
+            break
+    else:
+        raise AssertionError("BUSY never fell after rst_n")
+    idle = len(recorder.rows)
+    env.ring = None
+    run, result = env.expect(env.run_config(windows=1, patterns=4, seed=0x51A1E0AD))
+    await env.full_run(env.apb, run, result, label="run started as BUSY fell")
+    rows = recorder.stop()
+
+    reset_drop = first_edge(rows, "quiesce_req", 0)
+    old_fall = first_edge(rows, "quiesce_ack", 0)
+    assert None not in (reset_drop, old_fall), f"quiesce edges {reset_drop}, {old_fall}"
+    assert idle > old_fall, f"BUSY fell at edge {idle}, before the old quiesce_ack fell at {old_fall}"
+    request = first_edge(rows, "quiesce_req", 1, reset_drop)
+    assert request > old_fall, f"quiesce_req rose at edge {request} with the old quiesce_ack high until {old_fall}"
+    answer = first_edge(rows, "quiesce_ack", 1, request)
+    isolated = first_edge(rows, "isolated", 1, first_edge(rows, "isolated", 0))
+    assert isolated > answer + 2, f"core isolated at edge {isolated}, quiesce_ack answered at {answer}"
 
 
 @cocotb.test()

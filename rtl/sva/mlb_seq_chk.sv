@@ -50,6 +50,9 @@ module mlb_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !quiesce_req && quiesce_ack |=> !quiesce_req);
 
+  idle_after_quiesce_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle && quiesce_ack |=> !idle);
+
   quiesce_outlasts_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     quiesce_req && (core_reset_req || core_reset_ack) |=> quiesce_req);
@@ -57,6 +60,19 @@ module mlb_seq_chk
   // ==========================================================================
   // Core reset handshake and exit order
   // ==========================================================================
+  // An acknowledge that was high while core_reset_req was low answers an
+  // earlier request until it falls. The flag runs through rst_n, because
+  // the reset raises core_reset_req while that acknowledge can still be high.
+  logic reset_ack_old;
+
+  always_ff @(posedge clk) begin
+    if (!core_reset_ack) begin
+      reset_ack_old <= 1'b0;
+    end else if (!core_reset_req) begin
+      reset_ack_old <= 1'b1;
+    end
+  end
+
   reset_held_until_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
     core_reset_req && !core_reset_ack |=> core_reset_req);
@@ -66,7 +82,8 @@ module mlb_seq_chk
     !core_reset_req && core_reset_ack |=> !core_reset_req);
 
   isolate_released_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) isolate && !core_reset_ack |=> isolate);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    isolate && !(core_reset_ack && !reset_ack_old) |=> isolate);
 
   reset_dropped_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
