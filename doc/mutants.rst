@@ -92,8 +92,9 @@ reason in its state.
 Results
 =======
 
-The results of the first draw (rows 1 to 30) and of the later draw for
-mlb_edt (rows 31 and 32) are given below. They were measured by
+The results of the first draw (rows 1 to 30), of the later draw for
+mlb_edt (rows 31 and 32) and of the replacement of row 9 (row 33) are given
+below. They were measured by
 ``make mutants`` on the release RTL, with every simulation starting from a
 random initial state. The top-level tests were available for the pattern
 generator and compactor rows.
@@ -109,7 +110,7 @@ Id   Unit      Class    Operator          Test                        Result
 6    mlb_wbr   data     drop_term         test_wbr_parallel           killed
 7    mlb_prpg  data     const_fill        test_patterns_128           killed
 8    mlb_cmp   data     and_or_bitwise    test_racc_run_good          killed
-9    mlb_occ   control  drop_negation     abort_in_load               killed
+9    mlb_occ   control  drop_negation     abort_in_load               gone
 10   mlb_occ   control  eq_ne             pattern_timing              killed
 11   mlb_occ   control  const_bit         pattern_timing              equivalent
 12   mlb_seq   control  invert_condition  reload_arm_early            killed
@@ -133,7 +134,13 @@ Id   Unit      Class    Operator          Test                        Result
 30   mlb_regs  data     and_or_logical    register_access             killed
 31   mlb_edt   control  and_or_bitwise    test_edt_session_edges      killed
 32   mlb_edt   control  and_or_bitwise    test_edt_session_edges      killed
+33   mlb_occ   control  invert_condition  pattern_timing              killed
 ===  ========  =======  ================  ==========================  ==============
+
+Row 9 was killed on the release RTL. Its line is gone since the return to
+OCC_FREE takes its enable from ``free_run``, which a run or the release
+after rst_n holds high under inward EXTEST, and row 33 was drawn in its
+place by ``scripts/mutants.py replace``.
 
 Row 11 changes the ``default`` arm of the clock-controller state machine,
 which cannot be reached from reset because every transition names a legal
