@@ -55,6 +55,7 @@ TESTS = {
         "test_ring_partial_rewrite", "test_reload_arm", "test_no_mask_x_known", "test_back_to_back",
         "test_run_after_abort", "test_abort_phases", "test_racc_poll_pending", "test_racc_during_reset",
         "test_racc_errors", "test_reset_mid_load", "test_reset_quiesce_wait", "test_reset_core_reset_wait",
+        "test_reset_old_core_reset_ack", "test_reset_old_quiesce_ack",
         "test_apb_first_cycle_after_reset", "test_abort_before_quiesce_ack", "test_start_after_done_slow_ack",
         "test_pattern_overhead", "test_capture_shape", "test_config_errors", "test_access_errors",
         "test_random_apb", "test_wrck_stop_run", "test_select_wir_drop", "test_reset_mid_capture",
@@ -90,7 +91,8 @@ MODULE_TESTS = {
                     "test_abort_launch_capture", "test_wrck_stop_racc", "test_done_irq_timing"],
     },
     "test_wrapper": {
-        "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_outward",
+        "default": ["test_wrapper_transparency", "test_wrapper_extest_inward", "test_wrapper_extest_inward_run",
+                    "test_wrapper_extest_inward_reset", "test_wrapper_extest_outward",
                     "test_wrapper_parallel", "test_wrapper_isolate_bypass", "test_wrapper_run_isolation",
                     "test_wrstn_mid_run", "test_wrstn_mid_access", "test_wrstn_after_update",
                     "test_wrstn_after_update_slow_clk", "test_rst_n_apb_burst"],
