@@ -949,14 +949,17 @@ one. An overflow is therefore reported only when a later packet passes.
 Resets
 ------
 
-A reset of either side empties both halves of the bridge. The side in
-reset asks the other through a handshake, and each pointer is cleared only
-while the other side is held, so that no synchronizer sees it jump. Every
-hold of the clk side carries a sequence bit, and the input side returns it
-with its acknowledge, so the clk side never takes the acknowledge of an
-earlier hold as the answer to a later one. Packets in flight in the bridge
-are lost, and after the handshake the input takes words again from the next
-start of packet. The table gives the effect of each reset alone.
+A reset of either side empties both halves of the bridge. The side in reset
+asks the other through a handshake, and each pointer is cleared at an edge
+of its own clock at which the other side is held, so that no synchronizer
+sees it jump. The input side leaves its acknowledge state at the third
+``sn_in_clk`` edge after the clk edge that clears the read pointer, so with
+a fast ``sn_in_clk`` it runs again before the next clk edge. Every hold of
+the clk side carries a sequence bit, and the input side returns it with its
+acknowledge, so the clk side never takes the acknowledge of an earlier hold
+as the answer to a later one. Packets in flight in the bridge are lost, and
+after the handshake the input takes words again from the next start of
+packet. The table gives the effect of each reset alone.
 
 =====================  =====================================================
 Event                  Effect

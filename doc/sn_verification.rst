@@ -91,7 +91,8 @@ dv/sn/unit/bira         the analysis against an exhaustive search for all
                         repair registers' stages, chain order and access
 dv/sn/unit/bridge       random traffic with the input clock slower and
                         faster than clk, overflow at every word position,
-                        each reset alone in mid-packet and idle, and an
+                        each reset alone in mid-packet and idle, also with
+                        the input clock more than three times clk, and an
                         input reset that ends inside the handshake of a
                         node reset, replayed from a proof counterexample
 ======================  ==================================================

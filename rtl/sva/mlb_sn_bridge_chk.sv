@@ -19,6 +19,7 @@ module mlb_sn_bridge_chk #(
   input logic                     write_mark,
   input logic                     write_live,
   input logic                     write_enable,
+  input logic                     write_clear,
   input logic                     sn_in_sop,
   input logic [POINTER_WIDTH-1:0] write_pointer,
   input logic [POINTER_WIDTH-1:0] read_pointer_seen,
@@ -265,8 +266,10 @@ module mlb_sn_bridge_chk #(
   mlb_sn_bridge_write_clears_under_hold :
   assert property (write_cleared |-> hold_seen_last);
 
+  // Both pointer clears are checked at their own edge, because one edge
+  // later a side with the faster clock may have seen the hold fall and run.
   mlb_sn_bridge_write_clear_alone :
-  assert property (write_cleared |-> !read_running);
+  assert property (write_clear && write_pointer != '0 |-> !read_running);
 
   mlb_sn_bridge_write_running_only :
   assert property (write_enable |-> write_running && !hold_seen);
@@ -334,7 +337,7 @@ module mlb_sn_bridge_chk #(
 
   mlb_sn_bridge_read_clear_alone :
   assert property (@(posedge clk) disable iff (!read_checking)
-    read_cleared && read_pointer_last != '0 |-> !write_running);
+    read_clear && read_pointer != '0 |-> !write_running);
 
   mlb_sn_bridge_read_running_only :
   assert property (@(posedge clk) disable iff (!armed) read_enable |-> rst_n && read_running);
@@ -416,6 +419,7 @@ bind mlb_sn_bridge mlb_sn_bridge_chk #(
   .write_mark        (write_mark),
   .write_live        (write_live),
   .write_enable      (write_enable),
+  .write_clear       (write_clear),
   .sn_in_sop         (sn_in_sop),
   .write_pointer     (write_pointer),
   .read_pointer_seen (read_pointer_seen),

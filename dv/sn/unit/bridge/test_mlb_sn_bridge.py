@@ -28,6 +28,7 @@ SLOW_PERIOD_PS = 5000
 SAME_PERIOD_PS = 3124
 FAST_PERIOD_PS = 1870
 FASTER_PERIOD_PS = 1250
+FASTEST_PERIOD_PS = 1000
 
 # ----------------------------------------------------------------------------
 # Datasheet figures
@@ -488,6 +489,12 @@ async def test_write_reset_one_cycle(dut):
     await write_reset_run(dut, FASTER_PERIOD_PS, 800, 209, False, 1)
 
 
+@cocotb.test()
+async def test_write_reset_fastest_input(dut):
+    """Input clock more than three times clk, reset released after an input edge."""
+    await write_reset_run(dut, FASTEST_PERIOD_PS, 400, 213, False, 30)
+
+
 async def packet_after_short_reset(dut, in_period, offset, seed):
     """Packets starting from the edge after sn_in_rst_n is first sampled low.
 
@@ -565,6 +572,12 @@ async def test_read_reset_mid_packet_fast(dut):
 async def test_read_reset_one_cycle(dut):
     """A reset shorter than the input side's synchronizer is stretched."""
     await read_reset_run(dut, SLOW_PERIOD_PS, 2100, 210, False, 1)
+
+
+@cocotb.test()
+async def test_read_reset_fastest_input(dut):
+    """Input clock more than three times clk, rst_n alone after traffic."""
+    await read_reset_run(dut, FASTEST_PERIOD_PS, 600, 214, False, 10)
 
 
 @cocotb.test()

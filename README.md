@@ -270,7 +270,7 @@ in the last column.
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,055 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
 | Top-level runs from random initial state, 11 configurations | all pass | 204 of 204 | make BLOCKS=sn test |
-| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 31 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 33 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
 | Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 194 ps against 320 ps) | make pnr |
 | Worst setup slack, WC and BC, after routing | 0 or more | +852 / +1,200 ps | make pnr |
