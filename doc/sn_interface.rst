@@ -624,7 +624,9 @@ and its packet completes. A SCAN packet that passes while the host is
 disabled is ignored and passes unchanged. A SCAN packet that completes
 while the host is enabled but was not yet ready in the cycle of its slice's
 first word, during the entry, is an overrun (section 8.5), because its core
-would lag the stream by one shift. The tester must therefore read
+would lag the stream by one shift. The entry counts from the commit of the
+enabling write, so this includes a packet that completes while the node
+still waits for quiesce_ack. The tester must therefore read
 STATUS.SCAN_READY from every node before it starts a stream.
 
 The slice bits are held until the last payload word of the packet has
@@ -676,12 +678,12 @@ requirement.
 
 A slice whose first word arrives earlier is an overrun. If its packet
 completes, the node sets STATUS.OVERRUN and STATUS.SCAN_FAIL at edge L + 1,
-inserts no
-unload bits, shifts nothing and counts nothing, and from then on takes no
-slice until the host is disabled and enabled again. STATUS.SCAN_READY falls
-at edge L + 1 of the overrunning packet, later SCAN packets pass unchanged
-and the core clock stays stopped. An overrun in a packet that is cut short
-leaves no trace.
+inserts no unload bits, shifts nothing and counts nothing, and from then on
+takes no slice until the host is disabled and enabled again.
+STATUS.SCAN_READY falls at edge L + 1 of the overrunning packet, later SCAN
+packets pass unchanged and the core clock stays stopped. After an overrun
+in the entry, STATUS.SCAN_READY does not rise when the entry ends. An
+overrun in a packet that is cut short leaves no trace.
 
 A stream sustains one shift per packet whenever its packets keep the
 spacing rule. On a stream without idle words the next slice's first word

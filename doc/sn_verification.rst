@@ -115,8 +115,10 @@ test_sn_scan           entry and exit, UNLOAD of the testbench core, COMPARE   S
                        clean and with a planted fault, every slice offset,
                        the pulse-timing table at the ports, the spacing rule
                        at its minimum and one cycle below it with and
-                       without capture, overruns in short packets and in
-                       the entry, random streams
+                       without capture, overruns in short packets, in
+                       the entry and in a packet sent with the enabling
+                       write that completes before quiesce_ack, random
+                       streams
 test_sn_handshake      entry, exit and release order, abort and rst_n in       S4, N4, N9
                        mid-scan, a stop kept through the entry, refusals
                        while busy

@@ -174,10 +174,16 @@ module mlb_sn_scan
         capture <= link.capture;
       end
       if (link.start || !cfg.scan_active || (link.word_valid && link.last)) begin
-        taking          <= 1'b0;
+        taking <= 1'b0;
+      end else if (link.word_valid && first_word) begin
+        taking <= take_first;
+      end
+
+      // An overrun clears on a disable, not while scan_active is low, which
+      // it is for the whole quiesce wait of the entry.
+      if (link.start || !cfg.scan_enabled || (link.word_valid && link.last)) begin
         overrun_pending <= 1'b0;
       end else if (link.word_valid && first_word) begin
-        taking          <= take_first;
         overrun_pending <= overrun_first;
       end
     end

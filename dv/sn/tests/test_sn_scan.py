@@ -216,6 +216,56 @@ async def test_stream_through_entry_and_exit(dut):
     assert {0, 1} <= boundary, f"the sweep missed the SCAN_READY boundary: {outcomes}"
 
 
+@cocotb.test()
+async def test_overrun_in_quiesce_wait(dut):
+    """A packet sent with the enabling write completes before quiesce_ack and overruns."""
+    net = await setup(dut, 43)
+    rng = random.Random(43)
+    params = net.node_params[0]
+    words = 2
+    config = scan_ctrl_word(1, MODE_UNLOAD, 2, words, 0)
+    for node_id in NODE_IDS:
+        node = net.node(node_id)
+        ports = net.ports[net.index(node_id)]
+        net.set_delays(node_id, quiesce=(20, 3))
+        events = len(node.events)
+
+        # enabling write and, at once, one SCAN packet
+        payload = rng.getrandbits(words * net.width)
+        items = net.items(sm.write_packet(params, node_id, REG_SCAN_CTRL, config))
+        items += net.items(net.scan_words(payload, packet_words=words)) + [(0, 0, 0)] * 8
+        output = await net.send_stream(items)
+        await net.settle_all()
+        net.check()
+        overruns = [edge for kind, edge, *_ in node.events[events:] if kind == "overrun"]
+        assert len(overruns) == 1, f"node {node_id}: overrun events {node.events[events:]}"
+        assert not ports.quiesce_ack[ports.at(overruns[0])], f"node {node_id}: packet ended after quiesce_ack"
+        returned = sm.join_words([d for _, _, d in output][-words:], net.width)
+        assert returned == payload, f"node {node_id}: the overrunning slice was changed"
+
+        # the entry ends, and the host takes no later slice
+        status = await net.read_ok(node_id, REG_STATUS)
+        assert status & (STATUS_OVERRUN | STATUS_SCAN_FAIL) == STATUS_OVERRUN | STATUS_SCAN_FAIL, (
+            f"node {node_id}: no overrun, STATUS 0x{status:x}")
+        assert not status & STATUS_SCAN_READY, f"node {node_id}: SCAN_READY after an overrun, STATUS 0x{status:x}"
+        payloads = [rng.getrandbits(words * net.width) for _ in range(3)]
+        items = []
+        for later in payloads:
+            items += net.items(net.scan_words(later, packet_words=words)) + [(0, 0, 0)] * 8
+        packets = net.split_packets(await net.send_stream(items))
+        await net.settle_all()
+        net.check()
+        assert len(packets) == len(payloads), f"node {node_id}: {len(packets)} packets left the tail"
+        for later, packet in zip(payloads, packets):
+            assert sm.join_words(packet[params.header_words:], net.width) == later, (
+                f"node {node_id}: a slice after the overrun was changed")
+        assert await net.read_ok(node_id, REG_SCAN_PACKETS) == 0, f"node {node_id}: slices taken after the overrun"
+
+        await net.write_ok(node_id, REG_SCAN_CTRL, config & ~sm.SCAN_ENABLE)
+        net.set_delays(node_id, quiesce=(3, 3))
+    net.check()
+
+
 # =============================================================================
 # Unload and compare
 # =============================================================================
