@@ -88,9 +88,9 @@ mlb_sn_bridge.sv       87 / 87        100 %     36 / 36        100 %
 mlb_sn_link.sv         70 / 70        100 %     38 / 38        100 %
 mlb_sn_occ.sv          40 / 40        100 %     16 / 16        100 %
 mlb_sn_regs.sv        214 / 214       100 %     78 / 78        100 %
-mlb_sn_scan.sv        111 / 111       100 %     42 / 42        100 %
+mlb_sn_scan.sv        113 / 113       100 %     44 / 44        100 %
 mlb_sync.sv             7 / 7         100 %      2 / 2         100 %
-Total                 914 / 914       100 %    340 / 340       100 %
+Total                 916 / 916       100 %    342 / 342       100 %
 ====================  ==============  =======  ==============  ========
 
 Continuous assignments carry no line point, so the top level, the

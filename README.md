@@ -269,7 +269,7 @@ in the last column.
 | Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,589 cells, no unit within its budget | make synth-sn |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis, four builds | 0 or more | +1,187 ps, register to register +2,055 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
-| Top-level runs from random initial state, 11 configurations | all pass | 204 of 204 | make BLOCKS=sn test |
+| Top-level runs from random initial state, 11 configurations | all pass | 207 of 207 | make BLOCKS=sn test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 33 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
 | Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 194 ps against 320 ps) | make pnr |
@@ -278,8 +278,8 @@ in the last column.
 | Hold buffers, total and on mem_rdata | no target | 422 and 189 (814 and 574 before mem_rdata was timed from the memory's clock-to-output) | make pnr |
 | Synthesized netlist from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | make pnr |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (914) | make BLOCKS=sn coverage |
-| RTL branch coverage | at least 90 % | 100 % (340) | make BLOCKS=sn coverage |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (916) | make BLOCKS=sn coverage |
+| RTL branch coverage | at least 90 % | 100 % (342) | make BLOCKS=sn coverage |
 | Test-plan cover points | all | 151 of 151 | make BLOCKS=sn coverage |
 | Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing, bridge order and resets) | all proved | 4 unbounded proofs, 1 proof to 34 steps and 5 covers pass | make BLOCKS=sn formal |
 | Mutants (30 rows that plant, across the nine units) | all killed or proved equivalent | 28 killed, 2 proved equivalent | make BLOCKS=sn mutants |
