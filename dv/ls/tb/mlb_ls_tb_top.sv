@@ -50,6 +50,7 @@ module mlb_ls_tb_top
   // core upsets and quiesce lags
   input logic                   flip_main,
   input logic                   flip_checker,
+  input logic                   glitch_main,
   input logic [INDEX_WIDTH-1:0] flip_index,
   input logic [  LAG_WIDTH-1:0] main_ack_lag,
   input logic [  LAG_WIDTH-1:0] checker_ack_lag
@@ -59,6 +60,7 @@ module mlb_ls_tb_top
   logic                   main_rst_n;
   logic [ NUM_INPUTS-1:0] main_in;
   logic [NUM_OUTPUTS-1:0] main_out;
+  logic [NUM_OUTPUTS-1:0] main_core_out;
   logic                   main_quiesce_req;
   logic                   main_quiesce_ack;
   logic                   main_scan_en;
@@ -168,7 +170,7 @@ module mlb_ls_tb_top
     .scan_in    (main_chain_in),
     .scan_out   (main_chain_out),
     .func_in    (main_in),
-    .func_out   (main_out),
+    .func_out   (main_core_out),
     .quiesce_req(main_quiesce_req),
     .quiesce_ack(main_quiesce_ack),
     .ack_lag    (main_ack_lag),
@@ -195,5 +197,14 @@ module mlb_ls_tb_top
     .flip       (flip_checker),
     .flip_index (flip_index)
   );
+
+  // A glitch inverts main_out[flip_index] for one cycle without touching the
+  // core's state, as a transient on its output logic would.
+  always_comb begin
+    main_out = main_core_out;
+    if (glitch_main && (flip_index < NUM_OUTPUTS)) begin
+      main_out[flip_index] = ~main_core_out[flip_index];
+    end
+  end
 
 endmodule

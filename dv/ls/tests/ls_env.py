@@ -275,6 +275,7 @@ class LsEnv:
         self.rst_schedule = {}
         self.rst_value = 0
         self.flips = {}
+        self.glitches = {}
         self.stream_hold = None
         self.recovery_mode = "auto"
         self.recovery_rise = (1, 6)
@@ -303,7 +304,7 @@ class LsEnv:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "recovery_ack",
-                     "flip_main", "flip_checker", "flip_index"):
+                     "flip_main", "flip_checker", "glitch_main", "flip_index"):
             getattr(dut, name).value = 0
         dut.soc_in.value = 0
         self.set_ack_lag(ack_lag)
@@ -376,12 +377,16 @@ class LsEnv:
             if hook(self, cycle) is False:
                 self.hooks.remove(hook)
 
-        # core upsets
+        # core upsets and output glitches
         flip = self.flips.pop(cycle, None)
+        glitch = self.glitches.pop(cycle, None)
         dut.flip_main.value = int(flip is not None and flip[0] == "main")
         dut.flip_checker.value = int(flip is not None and flip[0] == "checker")
+        dut.glitch_main.value = int(glitch is not None)
         if flip is not None:
             dut.flip_index.value = flip[1]
+        elif glitch is not None:
+            dut.flip_index.value = glitch
 
         # reset
         if cycle in self.rst_schedule:
@@ -471,7 +476,14 @@ class LsEnv:
     def flip(self, core, index, cycle):
         """Inverts flop index of one core ("main" or "checker") at the edge that ends the cycle."""
         assert cycle >= self.now, f"flip for cycle {cycle} asked in cycle {self.now}"
+        assert cycle not in self.glitches, f"flip and glitch share flip_index in cycle {cycle}"
         self.flips[cycle] = (core, index)
+
+    def glitch(self, bit, cycle):
+        """Inverts main_out[bit] in one cycle, leaving the main core's state as it is."""
+        assert cycle >= self.now, f"glitch for cycle {cycle} asked in cycle {self.now}"
+        assert cycle not in self.flips, f"flip and glitch share flip_index in cycle {cycle}"
+        self.glitches[cycle] = bit
 
     def reset(self, cycles=10, at=None):
         """Drives rst_n low for a number of cycles from cycle at; returns the first cycle after the reset."""
