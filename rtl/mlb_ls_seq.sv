@@ -33,11 +33,11 @@ module mlb_ls_seq
   localparam int unsigned STEP_SPAN = (STOP_CYCLES > CORE_RESET_CYCLES) ? STOP_CYCLES
                                                                          : CORE_RESET_CYCLES;
   localparam int unsigned STEP_WIDTH = $clog2(STEP_SPAN);
-  localparam int unsigned REFILL_WIDTH = $clog2(DELAY + 3);
+  localparam int unsigned REFILL_WIDTH = $clog2(DELAY + 2);
 
   localparam logic [STEP_WIDTH-1:0] STOP_LAST = STEP_WIDTH'(DELAY + 1);
   localparam logic [STEP_WIDTH-1:0] RESET_LAST = STEP_WIDTH'(CORE_RESET_CYCLES - 1);
-  localparam logic [REFILL_WIDTH-1:0] REFILL_START = REFILL_WIDTH'(DELAY + 2);
+  localparam logic [REFILL_WIDTH-1:0] REFILL_START = REFILL_WIDTH'(DELAY + 1);
 
   ls_state_e                          state;
   ls_state_e                          state_next;
@@ -274,7 +274,9 @@ module mlb_ls_seq
   // ==========================================================================
   // refill counts the run-enabled cycles that a resume still needs, so the
   // current cycle is the last one needed when refill is one and run is high.
-  // Stopped cycles of a checkpoint do not count.
+  // Stopped cycles of a checkpoint do not count. The compare opens D cycles
+  // after the resume, on the main core's outputs of the resume cycle itself,
+  // because both cores then start from the same state with the same inputs.
   assign refilled = (refill == '0) || ((refill == REFILL_WIDTH'(1)) && run);
   assign compare_on = rst_n && line.checker_rst_n && refilled && in_window
                       && !((state == ST_CKPT_STOP) && stop_last);

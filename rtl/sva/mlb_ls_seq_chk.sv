@@ -329,11 +329,11 @@ module mlb_ls_seq_chk
 
   compare_masked_after_resume :
   assert property (@(posedge clk) disable iff (!checking)
-    compare_on |-> window_age > AGE_WIDTH'(DELAY));
+    compare_on |-> window_age >= AGE_WIDTH'(DELAY));
 
   compare_live_in_run :
   assert property (@(posedge clk) disable iff (!checking)
-    state == ST_RUN && window_age > AGE_WIDTH'(DELAY) && checker_rst_n |-> compare_on);
+    state == ST_RUN && window_age >= AGE_WIDTH'(DELAY) && checker_rst_n |-> compare_on);
 
   selftest_rule :
   assert property (@(posedge clk) disable iff (!checking)

@@ -325,8 +325,9 @@ class LsModel:
             return offset // 4
         return None
 
-    def _window_open(self):
-        return self.window is None or self.window >= self.delay + 1
+    def _window_open(self, run_enable):
+        # run-enabled cycles since the resume, the current one included
+        return self.window is None or self.window + run_enable >= self.delay + 1
 
     def _selftest_flip_group(self):
         if self.selftest_busy and self.selftest_step < self.groups:
@@ -442,7 +443,7 @@ class LsModel:
         # compare
         compare_state = state in ("RUN", "CKPT_QUIESCE") or (state == "CKPT_STOP" and self.phase <= self.delay)
         delayed = self.output_line[0]
-        compare_on = compare_state and self._window_open()
+        compare_on = compare_state and self._window_open(run_enable)
         if compare_on and (checker_reset_n is None or delayed is None):
             return cycle
         compare_on = compare_on and bool(checker_reset_n)

@@ -375,7 +375,9 @@ def test_checkpoint_timing(params):
     assert trace[c + 1]["out"]["main_clock_enable"] == 1 and trace[c + 1]["out"]["main_quiesce_req"] == 0
     assert (c + 1) - a == 4 * length + settle + post + delay + 4
     assert (c + 1) - a <= 4 * length + 2 * settle + 2 * delay + 16
-    assert not any(r["compare_on"] for r in trace[c + 1:c + 2 + delay])
+    harness.run(delay + 1)
+    assert not any(r["compare_on"] for r in trace[c + 1:c + 1 + delay])
+    assert trace[c + 1 + delay]["compare_on"]
     assert harness.model.ckpt_count == 1 and harness.model.bank_valid and harness.model.current_bank == 1
 
 

@@ -243,7 +243,7 @@ async def test_selftest_refusals(dut):
     fault = await inject_rollback(env, 0)
     tries = []
     while True:
-        error, cycle = await env.command("SELFTEST", at=env.now + 2)
+        error, cycle = await env.command("SELFTEST", at=env.now + 1)
         tries.append((cycle, error))
         if not error:
             break

@@ -22,6 +22,7 @@ LS_CONFIGS = {
     "test_escalation_limit1":      ["short", "no_scan"],
     "test_escalation_limit3":      ["short", "no_scan"],
     "test_second_mismatch":        ["default", "no_scan", "delay1", "delay3"],
+    "test_transient_at_resume":    ["default", "no_scan", "delay1", "delay3"],
     "test_late_quiesce":           ["short", "delay3"],
     "test_mismatch_in_stop":       ["short", "delay1", "delay3", "chain2"],
     "test_figures":                ["default", "delay1", "delay3", "no_scan", "odd", "wide"],
@@ -316,6 +317,101 @@ async def test_second_mismatch(dut):
     status = await env.status()
     assert status["state"] == ST_FATAL and status["fatal_cause"] == CAUSE_LIMIT, status
     await expect_counts(env, 2, 1)
+    env.finish()
+
+
+# =============================================================================
+# Output transient at a resume
+# =============================================================================
+
+class ResumeGlitch:
+    """Hook that glitches one main output in the first cycle of each of the next resumes.
+
+    The resume is found at the ports. After a checkpoint it is the cycle in
+    which main_quiesce_req falls without fault_event. After a rollback it is
+    the cycle after recovery_ack is seen low in RB_RELEASE, whose cycles
+    have recovery_req low after its fall.
+    """
+
+    def __init__(self, bit):
+        self.bit = bit
+        self.left = 0
+        self.releasing = False
+        self.cycles = []
+
+    def __call__(self, env, cycle):
+        if cycle < 2:
+            return True
+        dut = env.dut
+        last, before = env.samples[cycle - 1], env.samples[cycle - 2]
+        commit = last.main_quiesce_req and not int(dut.main_quiesce_req.value) and not int(dut.fault_event.value)
+        if before.recovery_req and not last.recovery_req:
+            self.releasing = True
+        release = self.releasing and not last.recovery_req and not last.recovery_ack
+        if release:
+            self.releasing = False
+        if (commit or release) and self.left:
+            self.left -= 1
+            self.cycles.append(cycle)
+            env.glitch(self.bit, cycle)
+        return True
+
+
+async def glitched_resume(env, glitch, what):
+    """Waits for the fault of a glitch in a resume cycle r and checks it against r + D + 2."""
+    p = env.p
+    fault = await env.until(lambda s: s.fault_event, 20000, f"fault_event after the glitch at the {what}")
+    assert glitch.cycles, f"fault_event in cycle {fault.cycle} before any glitch at the {what}"
+    resume = glitch.cycles[-1]
+    first = env.samples[resume]
+    before = env.samples[resume - 1]
+    assert first.main_edge and not first.main_scan_en and first.main_rst_n, \
+        f"glitch cycle {resume} is not a functional cycle of the main core"
+    assert not (before.main_edge and before.main_rst_n and not before.main_scan_en), \
+        f"the main core ran in cycle {resume - 1}, before the glitch at the {what}"
+    assert first.soc_out == first.main_out, f"soc_out not main_out in the resume cycle {resume}"
+    assert fault.cycle == resume + p.delay + 2, \
+        f"fault_event in cycle {fault.cycle} after a glitch in the resume cycle {resume} of the {what}, " \
+        f"expected {resume + p.delay + 2}"
+    assert fault.soc_out == p.safe_out, f"soc_out 0x{fault.soc_out:x} with fault_event, not SAFE_OUT"
+    return fault
+
+
+@cocotb.test()
+async def test_transient_at_resume(dut):
+    """A main output that differs only in the first cycle after a resume is isolated and rolled back."""
+    env = LsEnv(dut)
+    await env.start()
+    p = env.p
+    await settle(env)
+    await env.set_reg("CTRL", 3)
+    glitch = ResumeGlitch(env.random.randrange(p.outputs))
+    env.hooks.append(glitch)
+
+    # rollback by core reset, before any checkpoint
+    glitch.left = 1
+    error, access = await env.command("INJECT", group=0)
+    assert not error, f"INJECT refused in cycle {access}"
+    await env.until(lambda s: s.fault_event, 10, "fault_event after INJECT")
+    await glitched_resume(env, glitch, "core reset rollback")
+    await env.recovered()
+    await run_clean(env, 50)
+    rounds = 2
+
+    # checkpoint, then rollback by restore
+    if p.chains:
+        glitch.left = 2
+        error, access = await env.command("CKPT")
+        assert not error, f"CKPT refused in cycle {access}"
+        await glitched_resume(env, glitch, "checkpoint")
+        await glitched_resume(env, glitch, "restore rollback")
+        await env.recovered()
+        await run_clean(env, 50)
+        rounds = 4
+
+    assert len(glitch.cycles) == rounds - 1, f"glitches in cycles {glitch.cycles}"
+    assert env.restores == (2 if p.chains else 0), f"{env.restores} restores"
+    await expect_counts(env, rounds, rounds, 1 if p.chains else 0)
     env.finish()
 
 
