@@ -24,9 +24,9 @@ The findings of the review of the plan are listed below.
 Case  Failing case                                   Severity  Fix                                                 Covered by
 ====  =============================================  ========  ==================================================  ==============================================
 L1    A frozen mismatch re-triggered the rollback    high      Mismatch events are taken only while the pair       test_l1_frozen_mismatch,
-      every cycle during the wait for                          runs and in a checkpoint before its shifting        test_mismatch_in_restore
-      recovery_ack, or counted as a second                     starts. The compare is masked from the event
-      mismatch and went fatal.                                 until DELAY + 1 cycles after the main core is
+      every cycle during the wait for                          runs and in a checkpoint before its shifting        test_mismatch_in_restore,
+      recovery_ack, or counted as a second                     starts. The compare is masked from the event        test_transient_at_resume
+      mismatch and went fatal.                                 until DELAY cycles after the main core is
                                                                enabled again.
 L2    A rollback by core reset stopped the clocks    high      The run enable is raised together with both core    test_l2_core_reset_rollback,
       first, so a core with synchronous reset saw              resets for CORE_RESET_CYCLES and both drop in the   test_soft_error_main and

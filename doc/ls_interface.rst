@@ -189,12 +189,17 @@ COMPARE_ON is high in cycle t when all of the following hold:
 * checker_rst_n is high,
 * the state is RUN or CKPT_QUIESCE, or the state is CKPT_STOP in one of
   its first D + 1 cycles,
-* the main core's run enable has been high in at least D + 2 cycles,
+* the main core's run enable has been high in at least D + 1 cycles,
   cycle t included, since the last checkpoint or rollback enabled it
   again, or there has been no checkpoint or rollback since reset.
 
 After a checkpoint or rollback that re-enables the main core in cycle r,
-COMPARE_ON is therefore low in cycles r to r + D and high from r + D + 1.
+COMPARE_ON is therefore low in cycles r to r + D - 1 and high from r + D.
+The compare of cycle r + D sets the main core's outputs of cycle r against
+the checker's first outputs after the resume. Each core computes them from
+the same checkpointed, restored or reset state, with the same inputs and
+scan enable low, so a main output that differs in cycle r is a mismatch
+like any other (section 6.4).
 The group register is all zero in every cycle whose compare was masked.
 A mismatch is thus taken only while the pair runs and in a checkpoint
 before its shifting starts, and a mismatch that lasts through a rollback
@@ -412,8 +417,8 @@ and for the default build it is 2,062 cycles against 2,084.
 A restored core holds the state of its checkpoint, which was taken while
 it was quiesced, and both cores resume with their quiesce request low.
 After a rollback by core reset both cores resume from their reset state.
-No mismatch event is taken from the entry until D + 1 cycles after the
-resume.
+After the entry, the first mismatch event can be taken in cycle l + D + 2,
+from the compare of cycle l + D + 1.
 
 Fatal state
 -----------

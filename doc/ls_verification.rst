@@ -29,9 +29,11 @@ testbench-only port that inverts one chosen flop in one copy at a chosen
 clock edge to model a soft error. A counter, a mixing register and a slow
 register make up its state. The slow register reaches the outputs only
 when the counter wraps, so an upset there stays hidden from the output
-compare and only a checkpoint's state compare finds it. In the build with
-NUM_CHAINS = 0 the cores keep internal chains that the subsystem does not
-use.
+compare and only a checkpoint's state compare finds it. A second
+testbench-only port of the harness inverts one chosen output of the main
+core for one cycle without changing its state, as a transient on the
+core's output logic would. In the build with NUM_CHAINS = 0 the cores keep
+internal chains that the subsystem does not use.
 
 The environment ``dv/ls/tests/ls_env.py`` acts as the SoC. It drives
 soc_in with a stream that is a function of the main core's clock edges
@@ -100,14 +102,17 @@ cover (case names refer to the subsystem's design review results).
 =====================  ======================================================  ==============
 Module                 Checks                                                  Review cases
 =====================  ======================================================  ==============
-test_ls_lockstep       a soft error in each core that reaches an output, in    L2
+test_ls_lockstep       a soft error in each core that reaches an output, in    L1, L2
                        every build; INJECT in every group; SELFTEST with
                        every group passing and with one group's compare held
                        at zero by the testbench; escalation by
                        ROLLBACK_LIMIT 0, 1 and 3 and by a second mismatch
-                       after a rollback; a late quiesce; a mismatch in each
-                       cycle of the stop; no added latency on main_in and
-                       soc_out; the mismatch-to-isolation cycle count
+                       after a rollback; a main output that differs only in
+                       the first cycle after a checkpoint, a restore and a
+                       core reset, isolated D + 2 cycles later; a late
+                       quiesce; a mismatch in each cycle of the stop; no
+                       added latency on main_in and soc_out; the
+                       mismatch-to-isolation cycle count
 test_ls_regs           reset values, every access rule and refusal, writes     none
                        refused in each state, counts, their saturation and
                        the interrupt
