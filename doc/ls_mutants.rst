@@ -62,7 +62,11 @@ or build than its unit's, because a line can be built only in some builds.
 Row 33 runs in the scan unit's c64_l1024 build, because its line belongs
 to the two-word store path that only NUM_CHAINS = 64 builds. Rows 5, 26
 and 30 run in the top level's no_scan build, the only one with
-NUM_CHAINS = 0.
+NUM_CHAINS = 0. Row 22 runs in the delay3 build, because at DELAY 1 and 2
+the refill count is two bits wide. All ones is then no more than
+REFILL_START, so the count runs out before checker_rst_n rises after the
+reset and no port changes. At DELAY 3 the count is three bits wide, and
+all ones holds COMPARE_ON low for two cycles after checker_rst_n rises.
 
 Running
 =======
@@ -110,7 +114,7 @@ Id   Unit            Class    Operator          Change                          
 19   mlb_ls_seq      data     const_bit         ``rollbacks + 1'b0``                  test_escalation_limit1        short      killed      test
 20   mlb_ls_seq      data     const_fill        rollbacks all ones in reset           test_escalation_limit1        short      killed      test
 21   mlb_ls_seq      data     const_fill        rollbacks all ones at commit, clear   test_l1_frozen_mismatch       short      killed      cycle limit
-22   mlb_ls_seq      data     const_fill        refill all ones in reset              test_reset_values             default    killed      mlb_ls_seq_chk
+22   mlb_ls_seq      data     const_fill        refill all ones in reset              test_l5_selftest_first_cycle  delay3     killed      mlb_ls_seq_chk
 23   mlb_ls_seq      data     const_fill        count all ones in reset               test_l5_selftest_meets_timer  short      killed      test
 24   mlb_ls_regs     control  drop_term         ``| events_set`` removed              test_counts_and_irq           short      killed      mlb_ls_regs_chk
 25   mlb_ls_regs     data     const_fill        unmapped read bits all ones           test_reset_values             default    killed      test
@@ -141,6 +145,12 @@ The compare unit, clock control and sequencer rows were run again after an
 area pass on those three units. No edit of the pass falls on the line of a
 row, so every row still plants and none was replaced. Rows 2, 3, 4, 5 and
 14 to 23 are killed by the same tests as before, and row 6 stays gone.
+
+The sequencer rows were run again after the compare window was moved to
+open D cycles after a resume, which took one bit from the refill count of
+the default build. Rows 14 to 21 and 23 are killed by the same checks as
+before. Row 22 survived in the default build, and in the delay3 build it
+is killed by mlb_ls_seq_chk.
 
 The run of the first 30 rows took 7 min 59 s of wall-clock time, baselines
 included, four rows at a time on a machine shared with other builds. A row
