@@ -68,7 +68,7 @@ Results
 =======
 
 The table gives the figures that ``make coverage`` measured on the RTL
-committed with this datasheet, after the exclusions of section 4. All 142
+committed with this datasheet, after the exclusions of section 4. All 146
 simulations merged passed. In the first measurement, of 133 simulations,
 two failed. The scan bench's c8_l2 build stopped in ``test_cut_short`` on a
 store checker assertion that required consecutive store addresses across a
