@@ -383,9 +383,11 @@ module mlb_sn_regs
     .sync_o (quiesce_ack_sync)
   );
 
+  // Not cleared by rst_n, because the release must see an acknowledge that
+  // is still high from a request that fell before the reset.
   mlb_sync u_sync_core_reset_ack (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .async_i(core_reset_ack),
     .sync_o (reset_ack_sync)
   );
@@ -414,7 +416,7 @@ module mlb_sn_regs
       // An update that comes before the acknowledge counts, and the release
       // then waits for the acknowledge alone, as an exit does.
       HS_RELEASE: begin
-        if (reset_ack_sync) begin
+        if (core_reset_req && reset_ack_sync) begin
           state_next = (repair_wait && !update_taken) ? HS_REPAIR_WAIT : HS_OPEN;
         end else if (repair_wait && update_taken) begin
           state_next = HS_EXIT;
@@ -499,13 +501,15 @@ module mlb_sn_regs
 
   assign bist_end = mbist_active && (state == HS_QUIESCE_LOW) && (state_next == HS_IDLE);
 
-  // core_reset_req and hold come out of reset high, so a reset in mid-scan
-  // or mid-run keeps the core stopped and in reset until the release.
+  // hold comes out of reset high, so a reset in mid-scan or mid-run keeps
+  // the core stopped until the release. core_reset_req rises in reset and in
+  // the release only while the acknowledge is low, so that a request that
+  // fell just before the reset is not raised again under its old acknowledge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state          <= HS_RELEASE;
       quiesce_req    <= 1'b0;
-      core_reset_req <= 1'b1;
+      core_reset_req <= core_reset_req || !reset_ack_sync;
       hold           <= 1'b1;
       scan_active    <= 1'b0;
       mbist_active   <= 1'b0;
@@ -519,7 +523,7 @@ module mlb_sn_regs
         quiesce_req <= 1'b0;
       end
 
-      if (state == HS_HELD && state_next == HS_EXIT) begin
+      if ((state == HS_HELD && state_next == HS_EXIT) || (state == HS_RELEASE && !reset_ack_sync)) begin
         core_reset_req <= 1'b1;
       end else if (state == HS_SECOND_EDGE) begin
         core_reset_req <= 1'b0;

@@ -177,7 +177,7 @@ module mlb_sn_regs_chk
     end
   end
 
-  // A reset also raises hold and core_reset_req and drops the other
+  // A reset also raises hold, can raise core_reset_req and drops the other
   // handshakes, so edge checks skip the first cycle after one.
 
   // ==========================================================================
@@ -248,12 +248,21 @@ module mlb_sn_regs_chk
   // ==========================================================================
   // Exit and release
   // ==========================================================================
+  // Checked in reset too, where a request that fell before the reset rises
+  // again only after its old acknowledge.
+  core_reset_raised_after_ack_low :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      core_reset_req
+  ) |-> $past(
+      !reset_ack_sync
+  ));
+
   core_reset_raised_while_held :
   assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) && $rose(
       core_reset_req
-  ) |-> hold && quiesce_req);
+  ) |-> hold && (quiesce_req || in_release));
 
   hold_released_after_reset_ack :
   assert property (@(posedge clk) disable iff (!checking) $fell(
@@ -314,8 +323,12 @@ module mlb_sn_regs_chk
   // ==========================================================================
   // Hold of the core clock and memories
   // ==========================================================================
+  // the release holds the core without a request while an old acknowledge is high
   hold_only_quiesced_or_reset :
-  assert property (@(posedge clk) disable iff (!checking) hold |-> quiesce_req || core_reset_req);
+  assert property (@(posedge clk) disable iff (!checking)
+    hold && !quiesce_req && !core_reset_req |-> in_release && $past(
+      reset_ack_sync
+  ));
 
   scan_only_held :
   assert property (@(posedge clk) disable iff (!checking) scan_active |-> hold && !core_reset_req);

@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 import sn_model as sm
 from sn_env import NODE_IDS, SnNetwork
@@ -441,6 +441,146 @@ async def test_refusals_while_busy(dut):
     status = await net.read_ok(node_id, REG_STATUS)
     assert not status & STATUS_BUSY, f"STATUS 0x{status:x} after the exit"
     net.check()
+
+
+# =============================================================================
+# Acknowledges from before rst_n
+# =============================================================================
+
+def check_four_phase(line, start, label):
+    """Each request rises only after its acknowledge has been low for three
+    edges, the synchronizer and the request flop."""
+    errors = []
+    for request, acknowledge in (("reset_req", "reset_ack"), ("quiesce_req", "quiesce_ack")):
+        for edge in line.edges(max(start, line.ports.edges[0] + SYNC_EDGES + 1)):
+            if line.value(request, edge) and not line.value(request, edge - 1):
+                high = [e for e in range(edge - SYNC_EDGES - 1, edge) if line.value(acknowledge, e)]
+                if high:
+                    errors.append(f"{request} rose at edge {edge} with {acknowledge} high at edges {high}")
+    assert not errors, f"{label}: " + "; ".join(errors) + "\n" + line.dump(start, line.last)
+
+
+async def exit_with_reset(net, node_id, offset, low_cycles, words, rng):
+    """Runs an exit and pulses rst_n low_cycles long, offset cycles after
+    core_reset_req falls at the port. Returns the first edge of the round."""
+    index = net.index(node_id)
+    config = scan_ctrl_word(1, MODE_UNLOAD, rng.randint(1, 6), words, 0)
+    await net.write_ok(node_id, REG_SCAN_CTRL, config)
+    start = net.ports[index].edges[-1]
+    disable = cocotb.start_soon(net.write(node_id, REG_SCAN_CTRL, 0, settle=False))
+    await hold_until(net, node_id, lambda: net.ports[index].reset_req[-1])
+    await hold_until(net, node_id, lambda: not net.ports[index].reset_req[-1])
+    await net.cycles(offset)
+    net.drive_rst_n(node_id, 0)
+    await net.cycles(low_cycles)
+    net.drive_rst_n(node_id, 1)
+    await disable
+    return start
+
+
+async def release_checked(net, node_id, start, label, failures):
+    """Checks the release that follows a reset from edge start, and that the
+    node then stays idle with both handshakes at rest."""
+    index = net.index(node_id)
+    await net.settle(node_id)
+    await net.cycles(12)
+    effect = net.reset_edges(node_id)[-1]
+    line = Timeline(net, node_id, start)
+    check_four_phase(line, start, label)
+    check_exit(line, effect, label, failures, last_activity=effect)
+    status = await net.read_ok(node_id, REG_STATUS)
+    assert not status & STATUS_BUSY, f"{label}: STATUS 0x{status:x} after the release"
+    idle = net.ports[index].edges[-1]
+    await net.cycles(40)
+    line = Timeline(net, node_id, idle)
+    active = [e for e in line.edges() if line.value("reset_req", e) or line.value("reset_ack", e)]
+    assert not active, f"{label}: core reset handshake active at edges {active[:4]} after the node went idle"
+
+
+@cocotb.test()
+async def test_reset_old_core_reset_ack(dut):
+    """rst_n while core_reset_ack still answers the exit's request that has fell, swept over lags and resets."""
+    net = await setup(dut, 57)
+    failures = []
+    rng = random.Random(57)
+    words = slice_words(net)
+
+    # the case first: acknowledge low 14 cycles after the request, rst_n low 8 cycles from 3 cycles after it
+    rounds = [(13, 3, 0, 3, 8)]
+    for _ in range(23):
+        fall, lag = rng.randint(2, 16), rng.choice([0, 0, 4, 9])
+        rounds.append((fall, rng.randint(0, 6), lag, rng.randint(0, fall + lag + 2), rng.randint(1, 10)))
+    old_high = 0
+    for round_index, (fall, rise, lag, offset, low) in enumerate(rounds):
+        node_id = NODE_IDS[round_index % 3]
+        index = net.index(node_id)
+        responder = net.core_reset[index]
+        net.set_delays(node_id, reset=(rise, fall))
+        responder.lag = lag
+        net.functional_traffic(node_id)
+        start = await exit_with_reset(net, node_id, offset, low, words, rng)
+        label = (f"round {round_index} node {node_id}, acknowledge lags {rise}/{fall} + {lag}, rst_n low"
+                 f" {low} cycles from {offset} after the request fell")
+        line = Timeline(net, node_id, start)
+        effect = net.reset_edges(node_id)[-1]
+        old_high += line.value("reset_ack", effect) and not line.value("reset_req", effect - 1)
+        if round_index == 0:
+            assert line.value("reset_ack", effect), f"{label}: core_reset_ack fell before rst_n took effect"
+        await release_checked(net, node_id, start, label, failures)
+        responder.lag = 0
+        net.functional_traffic(node_id, False)
+    dut._log.info("%d of %d resets met an old core_reset_ack", old_high, len(rounds))
+    assert old_high >= len(rounds) // 2, f"only {old_high} resets met an old acknowledge"
+    net.check()
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def test_power_up_core_reset_ack_high(dut):
+    """core_reset_ack high from power-up through rst_n, then a plain four-phase SoC."""
+    net = SnNetwork(dut, seed=58)
+    rng = random.Random(58)
+    bring_up = cocotb.start_soon(net.start(release=False))
+    await Timer(1, unit="ps")
+    for responder in net.core_reset:
+        responder.auto = False
+        responder.set_ack(1)
+    await bring_up
+    failures = []
+    for node_id in NODE_IDS:
+        await net.cycles(rng.randint(0, 12))
+        responder = net.core_reset[net.index(node_id)]
+        responder.fall_delay = rng.randint(2, 12)
+        responder.auto = True
+    initial = [net.ports[k].reset_req[0] for k in range(len(NODE_IDS))]
+    dut._log.info("core_reset_req at the first edge, from random initial state: %s", initial)
+    for node_id in NODE_IDS:
+        label = f"power-up node {node_id}"
+        await net.settle(node_id)
+        line = Timeline(net, node_id, 0)
+        check_four_phase(line, 0, label)
+        first = line.ports.edges[0]
+        release = net.reset_edges(node_id, "release")[0]
+        assert all(line.value("reset_ack", e) for e in line.edges(first, release)), \
+            f"{label}: core_reset_ack fell in reset"
+        check_exit(line, first, label, failures, last_activity=first, collars=False)
+        status = await net.read_ok(node_id, REG_STATUS)
+        assert not status & STATUS_BUSY, f"{label}: STATUS 0x{status:x} after the release"
+
+    # a scan session and its exit with the same SoC
+    words = slice_words(net)
+    for node_id in NODE_IDS:
+        index = net.index(node_id)
+        start = net.ports[index].edges[-1]
+        await net.write_ok(node_id, REG_SCAN_CTRL, scan_ctrl_word(1, MODE_UNLOAD, 2, words, 0))
+        held = net.ports[index].edges[-1]
+        await net.write_ok(node_id, REG_SCAN_CTRL, 0)
+        await net.cycles(8)
+        line = Timeline(net, node_id, start)
+        check_four_phase(line, start, f"node {node_id} after power-up")
+        check_exit(line, held, f"node {node_id} exit after power-up", failures, last_activity=held, collars=False)
+    net.check()
+    assert not failures, "\n".join(failures)
 
 
 async def setup(dut, seed, **kwargs):
