@@ -81,7 +81,7 @@ sn_out_data      out  W            output word
 node_id          in   6            node address strap, 0 to 62
 quiesce_req      out  1            asks the core to stop functional traffic
 quiesce_ack      in   1            core has stopped, asynchronous
-core_reset_req   out  1            asks the SoC to hold the core in reset, resets to 1
+core_reset_req   out  1            asks the SoC to hold the core in reset
 core_reset_ack   in   1            the core's reset input is asserted, asynchronous
 core_clk         out  1            clk through the core clock gate
 core_scan_en     out  1            scan enable to the core
@@ -160,12 +160,13 @@ Reset          Effect
 =============  ================================================================
 rst_n          Every register takes its reset value. sn_out_valid is low and
                input words are neither acted on nor forwarded. A scan stream or
-               BIST run ends at once, without an exit handshake. core_reset_req
-               is high, the core clock gate is closed, core_scan_en, scan_mode
-               and quiesce_req are low and the collars drive the memories with
-               no request. Both repair stages clear. With IN_ASYNC = 1 the
-               bridge empties both its halves. After reset the node runs the
-               release sequence and forwards from the next start of packet.
+               BIST run ends at once, without an exit handshake. The core clock
+               gate is closed, core_scan_en, scan_mode and quiesce_req are low
+               and the collars drive the memories with no request.
+               core_reset_req rises, or stays high, once the node sees
+               core_reset_ack low. Both repair stages clear. With IN_ASYNC = 1
+               the bridge empties both its halves. After reset the node runs
+               the release sequence and forwards from the next start of packet.
 sn_in_rst_n    The bridge empties both its halves, and packets in flight in it
                are lost. The clk side of the node keeps its state. Writing into
                the bridge resumes at the next start of packet after both halves
@@ -183,17 +184,23 @@ IN_ASYNC = 1 the first word after either reset is given in section 11.
 Release after reset
 -------------------
 
-The node comes out of reset holding the core: core_reset_req is high, the
-core clock is stopped and the collars hold the memories. It then waits for
-core_reset_ack high, and, when ``repair_wait`` is high, also for a
-``repair_update`` pulse (section 10), which is taken at any time from the
-end of reset until the clock opens. It then returns the collars to
-functional and opens the core clock with the same timing as the exit
-(section 7.2), so the core receives at least two clock edges with its reset
-asserted before core_reset_req falls. It then waits for core_reset_ack low
-and for quiesce_ack low. Until the end of this
+The node comes out of reset holding the core: the core clock is stopped
+and the collars hold the memories. core_reset_req is high, unless it fell
+before the reset while core_reset_ack is still high. It then stays low until
+the node sees core_reset_ack low, and rises at the next edge. The node waits
+for core_reset_ack high while core_reset_req is high, and, when
+``repair_wait`` is high, also for a ``repair_update`` pulse (section 10),
+which is taken while core_reset_req is high until the clock opens. It then
+returns the collars to functional and opens the core clock with the same
+timing as the exit (section 7.2), so the core receives at least two clock
+edges with its reset asserted before core_reset_req falls. It then waits
+for core_reset_ack low and for quiesce_ack low. Until the end of this
 sequence STATUS.BUSY reads one and every start is refused. Control packets
 are otherwise served normally during the release.
+
+The core reset handshake is four-phase across ``rst_n``. core_reset_req
+never rises while the node sees core_reset_ack high, so the release never
+takes an acknowledge that was high before its own request.
 
 Integration rules
 -----------------
@@ -203,7 +210,10 @@ so that the core's first clock edge after a scan or a BIST run finds it in
 reset, whether its reset is synchronous or not. The core's reset must be
 asserted without core_clk, because the core clock is stopped until the
 node sees the acknowledge. The SoC must answer core_reset_req after every
-rst_n, or the node stays busy. The core must answer every quiesce_req,
+rst_n, or the node stays busy. At power-up core_reset_req is known from the
+third clk edge at which rst_n and core_reset_ack are both sampled low. A SoC
+that holds core_reset_ack high through the power-up reset must answer
+whichever level core_reset_req then shows. The core must answer every quiesce_req,
 also one that a disable or an ABORT has overtaken, because the node ends an
 entry only through the four-phase handshake (section 7.1). The SoC must not
 derive ``rst_n`` from core_reset_req. Two nodes with one node_id on a chain
@@ -853,7 +863,8 @@ cases:
   stage.
 * ``repair_update`` copies every staging stage into its active stage when
   it is sampled at an edge at which core_reset_req is high and the collars
-  hold the memories: in the release, from the end of reset up to and
+  hold the memories: in the release, from the end of reset (or from the
+  edge after core_reset_req rises, if it is still low then) up to and
   including the edge at which the collars return to functional, and in
   every exit, from the edge after core_reset_req rises up to and including
   that edge. In the release with repair_wait high, the collars return at
@@ -885,8 +896,8 @@ effect in the memory is undefined.
 
 A fuse controller loads a repair after every rst_n as follows. It holds
 repair_wait high, and from the third clk edge at which rst_n is high it
-shifts the chain in with repair_shift and repair_si and then pulses
-repair_update for one cycle. The node copies the staging stages into the
+shifts the chain in with repair_shift and repair_si and then, with
+core_reset_req high, pulses repair_update for one cycle. The node copies the staging stages into the
 active stages, opens the core clock and releases the core as in section
 4.3. To read a repair for programming, the
 fuse controller shifts the chain out on repair_so and shifts the same bits

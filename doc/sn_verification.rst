@@ -118,7 +118,11 @@ test_sn_scan           entry and exit, UNLOAD of the testbench core, COMPARE   S
                        the entry, random streams
 test_sn_handshake      entry, exit and release order, abort and rst_n in       S4, N4, N9
                        mid-scan, a stop kept through the entry, refusals
-                       while busy
+                       while busy, rst_n while core_reset_ack still
+                       answers the exit's fallen request (14-cycle lag, 8
+                       cycles of reset 3 cycles after the fall, then a
+                       sweep of lags, reset starts and lengths), power-up
+                       with core_reset_ack high through the reset
 test_sn_entry_stop     a disable and an ABORT at every cycle of the entry      N9
                        against acknowledge lags of 0 to 6 cycles, each
                        followed at once by a new entry with no core_clk
