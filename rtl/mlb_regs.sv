@@ -108,8 +108,8 @@ module mlb_regs
     .sync_o (regs.quiesce_ack)
   );
 
-  // runs through rst_n, so that the release after reset sees the acknowledge
-  // that the SoC still gives to a request from before the reset
+  // Not reset, because core_reset_req rises in reset only once this
+  // synchronizer has passed the acknowledge low.
   mlb_sync u_sync_core_reset_ack (
     .clk    (clk),
     .rst_n  (1'b1),

@@ -58,7 +58,6 @@ module mlb_seq
   logic                                 end_seed_error;
   logic                                 edt_run;
   logic                                 isolate;
-  logic                                 reset_ack_stale;
   logic                                 reset_answered;
   logic                                 done_event;
   logic       [  STATUS_CODE_WIDTH-1:0] code;
@@ -248,27 +247,17 @@ module mlb_seq
   end
 
   // ==========================================================================
-  // Core reset acknowledge from before rst_n
-  // ==========================================================================
-  // Not reset, like the acknowledge synchronizer in mlb_regs, because it must
-  // carry across rst_n that core_reset_ack is still high from a request that
-  // fell before the reset. The reset raises core_reset_req again, and the
-  // release takes no acknowledge until that one has fallen.
-  always_ff @(posedge clk) begin
-    reset_ack_stale <= regs.core_reset_ack && (reset_ack_stale || !core_reset_req);
-  end
-
-  assign reset_answered = regs.core_reset_ack && !reset_ack_stale;
-
-  // ==========================================================================
   // Handshakes and isolation
   // ==========================================================================
-  // isolate and core_reset_req come out of reset high, so a reset in
-  // mid-run keeps the core isolated and in reset until the release is done
+  // An acknowledge that is high while core_reset_req is low answers an
+  // earlier request. In reset and in the release the request therefore
+  // rises only with the acknowledge low, and only a high request takes it.
+  assign reset_answered = core_reset_req && regs.core_reset_ack;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiesce_req    <= 1'b0;
-      core_reset_req <= 1'b1;
+      core_reset_req <= core_reset_req || !regs.core_reset_ack;
       isolate        <= 1'b1;
       edt_run        <= 1'b0;
     end else begin
@@ -280,7 +269,7 @@ module mlb_seq
         quiesce_req <= 1'b0;
       end
 
-      if (state == SEQ_STOP && occ.free) begin
+      if ((state == SEQ_STOP && occ.free) || (state == SEQ_RELEASE_ACK && !regs.core_reset_ack)) begin
         core_reset_req <= 1'b1;
       end
       if (state == SEQ_RELEASE_DROP) begin

@@ -577,7 +577,7 @@ class MlbEnv:
     # Bring-up
     # ------------------------------------------------------------------------
     async def start(self, wrck=True, wrck_phase_ps=0, quiesce_delay=(3, 3), reset_delay=(3, 3),
-                    clk_period_ps=CLK_PERIOD_PS):
+                    clk_period_ps=CLK_PERIOD_PS, reset_ack=0):
         dut = self.dut
         # WRSTN rises and falls before the clocks start. Silicon clears the
         # WIR and mode flops by level at power-up, but a simulator clears them
@@ -600,6 +600,7 @@ class MlbEnv:
         self.apb = ApbPort(dut)
         self.quiesce = Responder(dut, dut.quiesce_req, dut.quiesce_ack, *quiesce_delay)
         self.core_reset = Responder(dut, dut.core_reset_req, dut.core_reset_ack, *reset_delay, core_rst=dut.rst)
+        self.core_reset.set_ack(reset_ack)
         self.monitor = ScanMonitor(dut, self.num_func_out)
         if wrck:
             await self.clocks.start_wrck(wrck_phase_ps)

@@ -316,23 +316,6 @@ def first_edge(rows, name, value, after=-1):
     return next((e for e in range(after + 1, len(rows)) if rows[e][name] == value), None)
 
 
-async def answer_each_level(responder, rise_delay, fall_delay):
-    """Drives a responder's acknowledge as a SoC that answers every level of
-    the request in turn, also a level that changed again before the answer.
-    The acknowledge changes the given number of clk cycles after the request."""
-    dut = responder.dut
-    responder.auto = False
-    while True:
-        await RisingEdge(dut.clk)
-        target = int(responder.req.value)
-        if target == responder.ack_value:
-            continue
-        for _ in range((rise_delay if target else fall_delay) - 1):
-            await RisingEdge(dut.clk)
-        responder.set_ack(target)
-        responder.rises += target
-
-
 # =============================================================================
 # Reload run driver
 # =============================================================================

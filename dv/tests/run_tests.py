@@ -55,7 +55,7 @@ TESTS = {
         "test_ring_partial_rewrite", "test_reload_arm", "test_no_mask_x_known", "test_back_to_back",
         "test_run_after_abort", "test_abort_phases", "test_racc_poll_pending", "test_racc_during_reset",
         "test_racc_errors", "test_reset_mid_load", "test_reset_quiesce_wait", "test_reset_core_reset_wait",
-        "test_reset_old_core_reset_ack", "test_reset_old_quiesce_ack",
+        "test_reset_old_core_reset_ack", "test_reset_old_quiesce_ack", "test_power_up_core_reset_ack",
         "test_apb_first_cycle_after_reset", "test_abort_before_quiesce_ack", "test_start_after_done_slow_ack",
         "test_pattern_overhead", "test_capture_shape", "test_config_errors", "test_access_errors",
         "test_random_apb", "test_wrck_stop_run", "test_select_wir_drop", "test_reset_mid_capture",

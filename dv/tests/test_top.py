@@ -17,7 +17,7 @@ from mlb_env import (
     ST_FAIL, ST_ISOLATE, ST_PASS, ST_RELOADED, WRCK_PERIOD_PS, WS_BYPASS,
     WS_EXTEST_IN, WS_REG_ACCESS, MlbEnv, SerialPort, status_code,
 )
-from mlb_env_extra import EdgeRecorder, answer_each_level, first_edge
+from mlb_env_extra import EdgeRecorder, first_edge
 
 
 # =============================================================================
@@ -477,50 +477,105 @@ async def test_reset_core_reset_wait(dut):
     await good_run(env, "run after reset in the core-reset wait")
 
 
+def check_core_reset_release(rows, idle, label):
+    """Four-phase order of core_reset_req and core_reset_ack around each release."""
+    def changes(name, value):
+        return [e for e in range(1, len(rows)) if rows[e][name] == value and rows[e - 1][name] != value]
+
+    rises = changes("core_reset_req", 1)
+    for rise in rises:
+        assert not rows[rise]["core_reset_ack"], f"{label}: core_reset_req rose at edge {rise} with core_reset_ack high"
+    releases = changes("isolated", 0)
+    assert releases, f"{label}: isolation never released"
+    for released in releases:
+        answer = first_edge(rows, "core_reset_ack", 1, max([e for e in rises if e < released], default=-1))
+        assert answer is not None and answer < released and rows[released]["core_reset_req"], (
+            f"{label}: isolation released at edge {released}, request rises {rises}, acknowledge after them at "
+            f"{answer}"
+        )
+        dropped = first_edge(rows, "core_reset_req", 0, released)
+        assert dropped == released + 1, f"{label}: core_reset_req dropped at edge {dropped}, released at {released}"
+    after = [e for e in range(idle, len(rows)) if rows[e]["core_reset_req"] or rows[e]["core_reset_ack"]]
+    assert not after, f"{label}: core reset handshake active at edges {after[:8]} after idle at {idle}"
+
+
 @cocotb.test()
 async def test_reset_old_core_reset_ack(dut):
     env = await setup(dut)
     soc = env.core_reset
-    answer = cocotb.start_soon(answer_each_level(soc, 3, 14))
-    run, _ = env.expect(env.run_config(windows=1, patterns=2, seed=0x0AC1D5E7))
-    await env.program(env.apb, run)
-    await env.start_run(env.apb)
-
-    # the SoC lowers core_reset_ack 14 cycles after the exit drops core_reset_req,
-    # and rst_n falls for 8 cycles three cycles after the drop
-    await wait_signal(env, dut.core_reset_req, 1)
-    await wait_signal(env, dut.core_reset_req, 0)
-    await env.clk_cycles(2)
-    assert int(dut.core_reset_ack.value), "core_reset_ack fell before rst_n"
-    env.monitor.stop()
     recorder = EdgeRecorder(dut, ("core_reset_req", "core_reset_ack"), env.safe_out)
+    run, _ = env.expect(env.run_config(windows=1, patterns=2, seed=0x0AC1D5E7))
+
+    # rst_n start in cycles after the exit raises or drops core_reset_req,
+    # its length, and the rise and fall lags of the SoC, the first case from
+    # the field
+    rng = random.Random(0x0AC1D5E7)
+    cases = [(0, 3, 8, 3, 14)]
+    for fall_lag in (2, 6, 14, 40):
+        for delay in (1, 2, 3, 5, 10):
+            cases.append((0, delay, rng.choice((1, 2, 5, 8, 20)), rng.choice((0, 2, 6)), fall_lag))
+    for rise_lag in (0, 4):
+        for delay in (1, 3, 5, 7, 9, 11):
+            cases.append((1, delay, rng.choice((1, 2, 5, 8, 20)), rise_lag, rng.choice((2, 14))))
+
+    for from_rise, delay, length, rise_lag, fall_lag in cases:
+        edge = "rise" if from_rise else "drop"
+        label = f"rst_n {delay} cycles after the {edge} for {length}, lags {rise_lag} and {fall_lag}"
+        soc.rise_delay = rise_lag
+        soc.fall_delay = fall_lag
+        await env.program(env.apb, run)
+        await env.start_run(env.apb)
+        await wait_signal(env, dut.core_reset_req, 1)
+        if not from_rise:
+            await wait_signal(env, dut.core_reset_req, 0)
+        await env.clk_cycles(delay - 1)
+        if not from_rise and delay < fall_lag:
+            assert int(dut.core_reset_ack.value), f"{label}: core_reset_ack fell before rst_n"
+        env.monitor.stop()
+        recorder.start()
+        dut.rst_n.value = 0
+        await env.clk_cycles(length)
+        dut.rst_n.value = 1
+        await env.wait_idle()
+        idle = len(recorder.rows)
+        await env.clk_cycles(20)
+        check_core_reset_release(recorder.stop(), idle, label)
+
+    await good_run(env, "run after the resets with an old core_reset_ack")
+
+
+@cocotb.test()
+async def test_power_up_core_reset_ack(dut):
+    """Power-up from random flop values with core_reset_ack high throughout
+    rst_n, then rst_n again three cycles after the release drops core_reset_req."""
+    env = MlbEnv(dut, watchdog_cycles=400000)
+    recorder = EdgeRecorder(dut, ("rst_n", "core_reset_req", "core_reset_ack"), env.safe_out)
     recorder.start()
-    dut.rst_n.value = 0
-    await env.clk_cycles(8)
-    dut.rst_n.value = 1
-    await env.wait_idle()
+
+    async def reset_after_drop():
+        await wait_signal(env, dut.rst_n, 0)
+        await wait_signal(env, dut.rst_n, 1)
+        await wait_signal(env, dut.core_reset_req, 1)
+        await wait_signal(env, dut.core_reset_req, 0)
+        await env.clk_cycles(2)
+        dut.rst_n.value = 0
+        await env.clk_cycles(8)
+        dut.rst_n.value = 1
+
+    second = cocotb.start_soon(reset_after_drop())
+    await env.start(reset_delay=(3, 14), reset_ack=1)
+    assert second.done(), "the release after power-up never dropped core_reset_req"
     idle = len(recorder.rows)
-    await env.clk_cycles(100)
+    await env.clk_cycles(20)
     rows = recorder.stop()
 
-    request = first_edge(rows, "core_reset_req", 1)
-    old_fall = first_edge(rows, "core_reset_ack", 0)
-    new_rise = first_edge(rows, "core_reset_ack", 1, old_fall or 0)
-    assert None not in (request, old_fall, new_rise), f"acknowledge edges {request}, {old_fall}, {new_rise}"
-    isolated = first_edge(rows, "isolated", 1)
-    released = first_edge(rows, "isolated", 0, isolated)
-    dropped = first_edge(rows, "core_reset_req", 0, request)
-    assert released > new_rise, (
-        f"isolation released at edge {released}, before the acknowledge of the request after rst_n "
-        f"(old one fell at {old_fall}, new one rose at {new_rise})"
-    )
-    assert dropped > new_rise, f"core_reset_req dropped at edge {dropped} before its acknowledge at {new_rise}"
-    after = [e for e in range(idle, len(rows)) if rows[e]["core_reset_req"] or rows[e]["core_reset_ack"]]
-    assert not after, f"core reset handshake active at edges {after[:8]} after the controller went idle at {idle}"
-
-    answer.kill()
-    soc.auto = True
-    await good_run(env, "run after reset with an old core_reset_ack")
+    resets = [e for e in range(1, len(rows)) if not rows[e]["rst_n"] and rows[e - 1]["rst_n"]]
+    assert len(resets) == 1, f"second rst_n not seen, falls at edges {resets}"
+    for name, edges in (("power-up", range(resets[0])), ("second", range(resets[0], len(rows)))):
+        in_reset = [rows[e]["core_reset_ack"] for e in edges if not rows[e]["rst_n"]]
+        assert in_reset and all(in_reset), f"{name} rst_n: core_reset_ack not high throughout, {in_reset}"
+    check_core_reset_release(rows, idle, "power-up")
+    await good_run(env, "run after power-up with core_reset_ack high")
 
 
 @cocotb.test()

@@ -60,30 +60,21 @@ module mlb_seq_chk
   // ==========================================================================
   // Core reset handshake and exit order
   // ==========================================================================
-  // An acknowledge that was high while core_reset_req was low answers an
-  // earlier request until it falls. The flag runs through rst_n, because
-  // the reset raises core_reset_req while that acknowledge can still be high.
-  logic reset_ack_old;
+  // The first two also hold in reset, where the request is raised once the
+  // acknowledge is low and a high request is kept.
+  reset_rises_after_ack_low :
+  assert property (@(posedge clk) !core_reset_req && core_reset_ack |=> !core_reset_req);
 
-  always_ff @(posedge clk) begin
-    if (!core_reset_ack) begin
-      reset_ack_old <= 1'b0;
-    end else if (!core_reset_req) begin
-      reset_ack_old <= 1'b1;
-    end
-  end
+  reset_request_in_reset :
+  assert property (@(posedge clk) !rst_n && (core_reset_req || !core_reset_ack) |=> core_reset_req);
 
   reset_held_until_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
     core_reset_req && !core_reset_ack |=> core_reset_req);
 
-  reset_waits_for_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !core_reset_req && core_reset_ack |=> !core_reset_req);
-
   isolate_released_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    isolate && !(core_reset_ack && !reset_ack_old) |=> isolate);
+    isolate && !(core_reset_req && core_reset_ack) |=> isolate);
 
   reset_dropped_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
