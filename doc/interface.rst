@@ -131,24 +131,20 @@ The table gives the effect of each reset alone.
 ==========  ====================================================================
 Reset       Effect
 ==========  ====================================================================
-rst_n       A run ends at once. The wrapper stays isolated and core_reset_req
-            is high, because both have reset value one. core_clk runs free,
+rst_n       A run ends at once. The wrapper stays isolated, because isolate
+            has reset value one. A high core_reset_req stays high, and a low
+            one rises once core_reset_ack is low. core_clk runs free,
             also under inward EXTEST until the release below has ended
             (section 5.3). core_scan_en is low, quiesce_req, lbist_pass,
             lbist_fail and irq are low, and every register takes its reset
             value. PREADY is low while the synchronized reset is active and
             in the first clk cycle after it ends. After reset the controller
-            waits for a core_reset_ack high that answers its request,
-            releases the isolation, drops core_reset_req, and waits for
-            core_reset_ack low and then for quiesce_ack low. An acknowledge
-            that was high while core_reset_req was low before the reset
-            answers the earlier request, and the controller takes
-            core_reset_ack only after it has fallen and risen again. The SoC
-            must therefore answer every level of core_reset_req, also a low
-            level that the reset cuts short. Until the release has ended
-            STATUS.BUSY reads one and START is refused. A 1500 register access
-            that was raised before or during the reset completes with the
-            error bit and is not executed.
+            raises core_reset_req if it is still low, waits for core_reset_ack
+            high, releases the isolation, drops core_reset_req, and waits for
+            core_reset_ack low and then for quiesce_ack low. Until the
+            release has ended STATUS.BUSY reads one and START is refused. A
+            1500 register access that was raised before or during the reset
+            completes with the error bit and is not executed.
 WRSTN       The WIR returns to bypass, WBY and RACC clear and the
             register-access request drops. The WBR shift and update stages
             keep their contents, which reach no functional output until a
@@ -157,6 +153,14 @@ WRSTN       The WIR returns to bypass, WBY and RACC clear and the
             register access that WRSTN withdraws is executed whole or not at
             all.
 ==========  ====================================================================
+
+In reset and in the release, ``core_reset_req`` rises only while
+``core_reset_ack`` is low, at the earliest two clk cycles after it falls.
+The release takes core_reset_ack only while core_reset_req is high, so an
+acknowledge that is still high from a request that fell before the reset
+is not taken. At power-up core_reset_ack must be low or follow
+core_reset_req. In four-state simulation core_reset_req is known once
+core_reset_ack has been low for three clk cycles of the synchronized reset.
 
 An APB transfer that starts in the first cycle after rst_n rises is held by
 PREADY low until the synchronized reset ends, and then completes against

@@ -123,7 +123,8 @@ rst_n alone in mid-run and in handshakes     test_reset_mid_load, test_reset_mid
                                              test_rst_n_apb_burst,
                                              test_apb_first_cycle_after_reset
 acknowledges still high from before rst_n    test_reset_old_core_reset_ack,
-                                             test_reset_old_quiesce_ack
+or from power-up                             test_reset_old_quiesce_ack,
+                                             test_power_up_core_reset_ack
 WRSTN alone, WRCK stopped                    test_wrstn_mid_run, test_wrstn_mid_access,
                                              test_wrstn_first_access, test_wrck_stop_run,
                                              test_select_wir_drop
