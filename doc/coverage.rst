@@ -74,14 +74,14 @@ mlb_prpg.sv             7 / 7         100 %      2 / 2         100 %
 mlb_regs.sv           101 / 101       100 %     36 / 36        100 %
 mlb_regs_racc.sv       22 / 22        100 %     21 / 21        100 %
 mlb_reset_sync.sv       3 / 3         100 %      0 / 0         n/a
-mlb_seq.sv            200 / 200       100 %    107 / 107       100 %
+mlb_seq.sv            198 / 198       100 %    107 / 107       100 %
 mlb_sig_ring.sv         2 / 2         100 %      0 / 0         n/a
 mlb_sync.sv             7 / 7         100 %      2 / 2         100 %
 mlb_top.sv              1 / 1         100 %      2 / 2         100 %
 mlb_wbr.sv              2 / 2         100 %      2 / 2         100 %
 mlb_wbr_cell.sv         5 / 5         100 %      2 / 2         100 %
 mlb_wsp.sv             87 / 87        100 %     24 / 24        100 %
-Total                 531 / 531       100 %    219 / 219       100 %
+Total                 529 / 529       100 %    219 / 219       100 %
 ====================  ==============  =======  ==============  ========
 
 Exclusions
