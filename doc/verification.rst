@@ -136,7 +136,7 @@ wrapper modes and transparency               test_wrapper_transparency,
                                              test_wrapper_parallel,
                                              test_wrapper_isolate_bypass,
                                              test_wrapper_run_isolation
-core_clk under inward EXTEST in a run and   test_wrapper_extest_inward_run,
+core_clk under inward EXTEST in a run and    test_wrapper_extest_inward_run,
 in the release after rst_n                   test_wrapper_extest_inward_reset
 X sources                                    test_no_mask_x_known, test_x_masked_pass,
                                              test_x_unmasked_fail (fourstate)
