@@ -9,8 +9,8 @@ Design
 
 The subsystem is synthesized and timed on the ASAP7 PDK with the stock
 OpenROAD flow scripts, from the same flow settings as the other two
-blocks. ``make synth`` runs ``scripts/synth.sh ls``, which calls the flow's
-``synth`` target once per build with ``syn/ls_config.mk`` and
+blocks. ``make synth-ls`` runs ``scripts/synth.sh ls``, which calls the
+flow's ``synth`` target once per build with ``syn/ls_config.mk`` and
 ``syn/ls_constraints.sdc``. The shared settings of ``syn/flow.mk`` give the
 slang frontend, the ASAP7 clock-gate wrapper in place of
 ``rtl/mlb_clock_gate.sv``, the RAM wrapper's synthesis view
@@ -63,7 +63,7 @@ Area
 ----
 
 The table gives the cells of each unit in the hierarchical builds against
-the plan's budget, as measured by ``make synth``. A unit's count includes
+the plan's budget, as measured by ``make synth-ls``. A unit's count includes
 its clock gates. The RAM macro is counted on its own (one macro,
 343.99 um2) and is left out of every count.
 
@@ -75,15 +75,15 @@ mlb_ls_cmp      350     418      101    418
 mlb_ls_occ      80      74       13     10
 mlb_ls_scan     350     354      80     none
 mlb_ls_store    150     78       41     none
-mlb_ls_seq      450     483      47     285
+mlb_ls_seq      450     484      46     272
 mlb_ls_regs     900     625      128    488
 Top level       none    73       2      71
-Total           2,580   2,370    676    1,537
+Total           2,580   2,371    675    1,524
 ==============  ======  =======  =====  ==============
 
-The flat default build has 2,184 cells (408 um2, 183 of them buffers),
+The flat default build has 2,165 cells (407.1 um2, 171 of them buffers),
 against the plan's limit of 3,500, and the flat build without chains has
-1,356. The total is within the plan's budget, but three units exceed their
+1,398. The total is within the plan's budget, but three units exceed their
 own: mlb_ls_cmp, mlb_ls_seq and mlb_ls_scan. Of the top level's 73 cells,
 64 are buffers on the main_in feedthrough.
 
@@ -112,31 +112,35 @@ counts, the self-test result, the stored CRC and the store's packing
 buffer) are clocked through their own clock gates instead of a hold
 multiplexer. For mlb_ls_scan and mlb_ls_store a Yosys count of the two
 units alone fell from 555 to 406 cells with the gates. That count was made
-outside ``make synth``.
+outside ``make synth-ls``.
 
 Timing
 ------
 
 No setup path fails at the slow corner at 320 MHz. The table gives the
-worst slack after synthesis in picoseconds.
+worst slack after synthesis in picoseconds, as measured by
+``make synth-ls``.
 
 ============  ======  ===============  =========
 Build         Setup   Register to      Hold, BC
                       register
 ============  ======  ===============  =========
-flat default  +854.7  +2,482.0         -2.0
-hier default  +871.9  +2,230.3         -2.0
-flat chains0  +907.5  +2,627.3         +36.7
-hier chains0  +903.9  +2,444.0         +36.7
+flat default  +852.9  +2,472.8         -2.0
+hier default  +871.9  +2,280.3         -2.0
+flat chains0  +878.7  +2,636.4         +36.7
+hier chains0  +903.9  +2,457.4         +36.7
 ============  ======  ===============  =========
 
-The worst setup path of every build is the APB read multiplexer from paddr
-to prdata, which carries the 30 % input and output budgets. The worst
-register-to-register path runs from the sequencer's state or count into
-its count or its rollbacks count. The 40 hold endpoints that fail by up to
-2.0 ps are the RAM macro's inputs (wd_in, addr_in and we_in), driven
-straight from flops, against the macro's hold requirement of 50 ps with
-ideal clocks. The hold repair of the layout fixes them (section 4).
+The worst setup path of every build runs from paddr through the APB read
+multiplexer to prdata, or to pslverr in the flat build without chains, and
+carries the 30 % input and output budgets. The worst register-to-register
+path runs from the sequencer's state or count into its count or its
+rollbacks count. The flat build without chains is the exception, with its
+worst path from the reset synchronizer into FIRST_MISMATCH. The hold
+endpoints that fail, by up to 2.0 ps, are the RAM macro's inputs (wd_in,
+addr_in and we_in), driven straight from flops, against the macro's hold
+requirement of 50 ps with ideal clocks. The hold repair of the layout
+fixes them (section 4).
 
 Layout
 ======
@@ -144,20 +148,16 @@ Layout
 Flow
 ----
 
-``make pnr BLOCKS=ls`` lays out the subsystem's default build whole
+``make pnr-ls`` lays out the subsystem's default build whole
 (``rtl/mlb_ls.f``, no parameter overrides) with the stock OpenROAD flow,
 from the same ``syn/ls_config.mk`` and ``syn/ls_constraints.sdc`` as
-``make synth``. It runs ``scripts/pnr.sh ls``, which cleans
+``make synth-ls``. It runs ``scripts/pnr.sh ls``, which cleans
 ``build/pnr_ls``, runs the flow's ``finish`` target on at most four cores,
 or fewer when JOBS is lower, and then runs the sign-off script on the
 result through the flow's ``run`` target. ``scripts/netlist_sim.sh ls``
 follows. ``scripts/pnr.sh ls --check-only`` repeats the checks on an
-existing layout. The flow's stages took 29 minutes in all on three cores
-of a machine shared with other builds, most of it in detailed routing.
-The figures below come from a run that stopped at the clock tree on the
-buffer limit described below and was resumed from that step once the
-allowance was raised, because the steps before it do not read the
-allowance. The checks and the netlist tests then ran on the result.
+existing layout. The flow took 31 minutes on four cores of a machine
+shared with other builds, most of it in detailed routing.
 
 The die is given outright, because the RAM macro is 42 um tall and a core
 sized from CORE_UTILIZATION would not hold it. The automatic macro placer
@@ -181,16 +181,17 @@ CTS_ARGS                -repair_clock_nets  clock tree without sink clustering
 MLB_MAX_BUFFER_PERCENT  40 %                buffers that timing repair may add
 ======================  ==================  ==============================================
 
-Sink clustering is turned off because the clustered tree had one more
-buffer level to the flops, about 16 ps more insertion delay at WC, and so
-needed more hold buffers. The flow's timing repair stops at 20 % of the
-instances in new buffers, which is about 640 buffers after the area pass
-of mlb_ls_cmp, mlb_ls_seq and mlb_ls_occ, and the repair after the clock
-tree stopped there with hold still failing. ``syn/hold_repair.tcl`` gives
-the repair steps after the clock tree and after global routing an
-allowance of MLB_MAX_BUFFER_PERCENT, through the flow's PRE_CTS_TCL and
-PRE_GLOBAL_ROUTE_TCL hooks. The repair then needs 674 buffers and clears
-the margin.
+Sink clustering is turned off to take a buffer level off the clock path to
+the flops, because a shorter insertion delay needs fewer hold buffers on
+the SoC-side inputs. The flow's timing repair stops at 20 % of the
+instances in new buffers. ``syn/hold_repair.tcl`` gives the repair steps
+after the clock tree and after global routing an allowance of
+MLB_MAX_BUFFER_PERCENT instead, through the flow's PRE_CTS_TCL and
+PRE_GLOBAL_ROUTE_TCL hooks. In the layout of ``make pnr-ls`` the repair
+after the clock tree found 183 endpoints failing hold and added 597
+buffers to 3,197 instances (tap cells included), which is 18.7 % and
+within the default allowance as well. After routing no hold path fails at
+either corner (section 4.2).
 
 Sign-off checks
 ---------------
@@ -201,17 +202,17 @@ parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
 clocks and checks setup, hold and the electrical limits at the slow (WC)
 and fast (BC) corners. The clock periods are read back from the final
 constraints, so a relaxed clock fails the run. The results of
-``make pnr BLOCKS=ls`` are given in the table.
+``make pnr-ls`` are given in the table.
 
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              3,640       all        pass
+signal nets routed              3,561       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           711.9 ps    0 ps       pass
-worst hold slack, WC            18.3 ps     0 ps       pass
-worst setup slack, BC           787.8 ps    0 ps       pass
-worst hold slack, BC            1.1 ps      0 ps       pass
+worst setup slack, WC           696.5 ps    0 ps       pass
+worst hold slack, WC            23.0 ps     0 ps       pass
+worst setup slack, BC           767.9 ps    0 ps       pass
+worst hold slack, BC            2.3 ps      0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -223,27 +224,27 @@ unconstrained endpoints         none        none       pass
 ==============================  ==========  =========  ======
 
 The subsystem has no latch, so the worst setup slack over all endpoints is
-also that of flops and ports. Further figures of the same run are listed
-below. Each worst value is that of the pin with the least slack.
+also that of flops and ports. Further figures of ``make pnr-ls`` are
+listed below. Each worst value is that of the pin with the least slack.
 
 =====================================  =========  =========
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew                             184.6 ps   7.9 ps
+worst slew                             179.8 ps   8.1 ps
 slew limit of that pin                 320 ps     227 ps
-worst capacitance, pin limit 23.0 fF   3.7 fF     3.7 fF
+worst capacitance, pin limit 23.0 fF   4.4 fF     4.4 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
 ``main_clk`` and ``checker_clk`` are the only endpoints without a delay,
 as after synthesis, and the check ignores every port on which a clock is
-defined. The hold slack of 1.1 ps at BC is the smallest margin of the run.
+defined. The hold slack of 2.3 ps at BC is the smallest margin of the run.
 
 Cells and area
 --------------
 
-The figures below were measured by ``make pnr BLOCKS=ls``. Cell counts and
+The figures below were measured by ``make pnr-ls``. Cell counts and
 areas exclude tap, filler and decap cells and include the RAM macro
 (351.1 um2 by its LEF outline), and utilization is the cell area over the
 core area.
@@ -251,38 +252,37 @@ core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          2,538            3,418
-utilization                    39.5 %           44.8 %
-cell area                      783.8 um2        888.6 um2
+cells                          2,535            3,338
+utilization                    39.5 %           44.5 %
+cell area                      784.0 um2        882.1 um2
 core                           39.9 x 49.7 um   39.9 x 49.7 um
 die                            44 x 54 um       44 x 54 um
-wire length                                     13,509 um
+wire length                                     13,032 um
 =============================  ===============  ===============
 
-Placement adds 251 input and 252 output buffers to the synthesized
-netlist. Clock-tree synthesis and routing add 880 cells to the placed
-netlist, 674 of them hold buffers (665 at clock-tree synthesis and 9 after
-global routing, as the flow's own log counts them). Each hold buffer was
-traced back through other hold and input buffers to the port or cell that
-drives it, as listed below.
+Placement removes the 171 buffers of the synthesized netlist and adds 251
+input and 252 output buffers. Clock-tree synthesis and routing add 803
+cells to the placed netlist: 603 hold buffers (597 at clock-tree synthesis
+and 6 after global routing, as the flow's own logs count them), 127 clock
+buffers, 60 dummy clock loads and 13 delay buffers that balance the
+latency of clk. Each hold buffer of ``6_final.odb`` was traced back through
+other hold and input buffers to the port or cell that drives it, as listed
+below.
 
 =======================  ============
 Origin                   Hold buffers
 =======================  ============
-soc_in                   459
-pwdata                   117
-rst_n                    8
-paddr                    3
-pwrite                   1
-recovery_ack             1
-flops and gates inside   85
+soc_in                   421
+pwdata                   118
+rst_n                    6
+recovery_ack             2
+flops and gates inside   56
+Total                    603
 =======================  ============
 
 The SoC-side inputs carry a minimum delay of 2 % (62.5 ps) from clk at the
-port, against a clock insertion of about 230 ps at WC to the flops that
+port, against a clock insertion of about 210 ps at WC to the flops that
 capture them, so every bit of soc_in and pwdata needs several buffers.
-Timed from clk at the port, the core outputs failed hold in the same way,
-which the core clock reference removed (section 2).
 
 Gate-level simulation
 ---------------------
@@ -301,7 +301,8 @@ answers recovery_req after three cycles, and models both cores as
 scan-testable cores of 8 chains of 512 flops that follow the core
 requirements of the subsystem datasheet. Its expected values are the
 datasheet's reset values, cycle counts and register contents, and the
-restored state comes from the core model. The results are listed below.
+restored state comes from the core model. The results of ``make pnr-ls``
+are listed below.
 
 =======================  ======  ====================================================
 Test                     Result  Checks
@@ -341,6 +342,6 @@ Open items
 ----------
 
 Only the default build is laid out. The build without chains is
-synthesized and timed by ``make synth`` only. The routed netlist
+synthesized and timed by ``make synth-ls`` only. The routed netlist
 (``6_final.v``) is not simulated, for the reason given for the LBIST
 (Montbretia-LBIST implementation datasheet, section 6.5).
