@@ -98,7 +98,7 @@ EDT_EN = 1) from `syn/config.mk` and `syn/constraints.sdc`, and the scan
 network node (`rtl/mlb_sn.f`, default parameters) from `syn/sn_config.mk`
 and `syn/sn_constraints.sdc`, and the lockstep subsystem (`rtl/mlb_ls.f`,
 default parameters, with its RAM macro) from `syn/ls_config.mk` and
-`syn/ls_constraints.sdc`. At about 3,800, 6,300 and 2,700 placed cells all
+`syn/ls_constraints.sdc`. At about 3,800, 6,300 and 2,500 placed cells all
 are far below 40,000, so no block is reduced or split. It fails unless
 every signal net is routed, the router reports no DRC violation, and the
 routed design with extracted parasitics shows, at both the slow (WC) and
@@ -429,15 +429,15 @@ row says otherwise.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,184 cells | make synth |
-| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,370 cells. mlb_ls_cmp 418 against 350, mlb_ls_seq 483 against 450 and mlb_ls_scan 354 against 350 are over, the other four within | make synth |
-| Area, NUM_CHAINS = 0, flat | none | 1,356 cells | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +854.7 ps, register to register +2,230 ps or more | make synth |
-| Layout, default build: nets routed, router DRC | all routed, 0 | all 3,640 routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 185 ps against 320 ps) | make pnr |
-| Worst setup slack, WC and BC, after routing | 0 or more | +711.9 / +787.8 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +18.3 / +1.1 ps | make pnr |
-| Hold buffers | no target | 674, of them 459 on soc_in and 117 on pwdata | make pnr |
+| Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,165 cells | make synth |
+| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,371 cells. mlb_ls_cmp 418 against 350, mlb_ls_seq 484 against 450 and mlb_ls_scan 354 against 350 are over, the other four within | make synth |
+| Area, NUM_CHAINS = 0, flat | none | 1,398 cells | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +852.9 ps, register to register +2,280 ps or more | make synth |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all 3,561 routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 180 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +696.5 / +767.9 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +23.0 / +2.3 ps | make pnr |
+| Hold buffers | no target | 603, of them 421 on soc_in and 118 on pwdata | make pnr |
 | Synthesized netlist from X in Icarus, reset, checkpoint, rollback and fatal | control outputs known, run passes | both pass | make pnr |
 | Added latency on main_in and on soc_out while the pair runs, six builds | 0 cycles | 0 and 0 | make test |
 | Main core's first differing output to SAFE_OUT and fault_event | at most DELAY + 2 | DELAY + 2 (3, 4 and 5 cycles at DELAY 1, 2 and 3) | make test |
@@ -445,7 +445,7 @@ row says otherwise.
 | Rollback by restore, mismatch event to run enable without the SoC's waits | at most 2,084 | 2,062 | make test |
 | Checkpoint and rollback, 64 chains of 1,024 | at most 4,124 and 4,132 | 4,110 and 4,110 | make test |
 | Checkpoint and rollback with a pad in the last word: 1 chain of 33, 2 of 23, 4 of 9 | at most 160 and 168, 112 and 120, 64 and 72 | 146 and 146, 100 and 100, 50 and 50 | make test |
-| Top-level runs from random initial state, 13 configurations | all pass | 139 of 139 | make test |
+| Top-level runs from random initial state, 13 configurations | all pass | 147 of 147 | make test |
 | Scan path unit bench, 7 builds | all pass | 35 of 35 | make test |
 | Model tests | all pass | 55 of 55 | make test |
 | RTL line and branch coverage, test-plan cover points | at least 90 %, 90 %, all | 100 % of 340 lines, 100 % of 149 branches, 90 of 90 cover points | make coverage |
@@ -458,8 +458,8 @@ The subsystem is not released. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Three units over their area budgets | mlb_ls_cmp (418 cells against 350), mlb_ls_seq (483 against 450) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
-| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 230 ps of clock insertion to the flops that capture them. The layout needs 674 hold buffers, 576 of them on soc_in and pwdata, which is more than the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +1.1 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
+| Three units over their area budgets | mlb_ls_cmp (418 cells against 350), mlb_ls_seq (484 against 450) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
+| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 210 ps of clock insertion to the flops that capture them. The layout needs 603 hold buffers, 539 of them on soc_in and pwdata, close to the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +2.3 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
 | Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays can sample their data one delta late in the RTL. Verilator runs them correctly, the synthesized netlist passes its Icarus tests, and no Icarus run of the RTL has been made. |
 | A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
 | Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer starts a shift only after the previous one's decision cycle or a reset. eqy cannot prove it, because it compares from states the sequencer never reaches. |
