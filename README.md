@@ -111,7 +111,7 @@ Icarus.
 
 ### Measured results
 
-Every figure below was measured on the release 1.0 RTL by the make target
+Every figure below was measured on the current RTL by the make target
 named in the last column.
 
 | Figure | Target | Result | Measured by |
@@ -120,15 +120,15 @@ named in the last column.
 | Same at 64 chains | | 3,825 cells | make synth |
 | Boundary cell | | 6 cells, 1.0 um2 | make synth |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +802 ps (64 chains), +826 ps (32 chains) | make synth |
-| Top-level runs from random initial state | all pass | 77 of 77 | make test |
+| Top-level runs from random initial state | all pass | 85 of 85 | make test |
 | Pattern overhead beyond 4L | at most 8 cycles | S + 2 cycles, 3 to 8 for S = 1 to 6 | make test |
 | Stuck-at coverage, 1,024 patterns, testbench core | at least 90 % | 99.83 % | make faultcov |
 | Transition coverage, same run | at least 70 % | 96.94 % | make faultcov |
 | MISR aliasing among 2,000 sampled detected faults | none | none | make faultcov |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (526) | make coverage |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (529) | make coverage |
 | RTL branch coverage | at least 90 % | 100 % (219) | make coverage |
 | Test-plan cover points | all | 44 of 44 | make coverage |
-| Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 | make mutants |
+| Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 rows that plant | make mutants |
 | Formal proofs (capture pulses, wrapper transparency) | all proved | 3 unbounded proofs and 2 covers pass | make formal |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
 | Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 210 ps against 320 ps) | make pnr |
@@ -165,6 +165,21 @@ follows.
   initial state seeded from the test's fixed seed.
 - `make pnr` also checks slew, capacitance and fanout at both corners, and
   the constraints set a fanout limit of 32.
+
+### Changes after release 1.0
+
+The RTL differs from release 1.0 in the points below, and its ID register
+still reads 0x4D4C4210.
+
+- Under inward EXTEST, core_clk is stopped only while the controller is
+  idle. A run clocks the core as in section 7 of the datasheet, from the
+  edge after quiesce_req rises to the edge at which STATUS.DONE is set, and
+  core_clk runs free in the release after rst_n, so that the core can
+  answer the quiesce and reset handshakes on its own clock (section 5.3).
+- After rst_n, core_reset_req rises only while core_reset_ack is low, and
+  the release takes only an acknowledge of the request that it holds. The
+  release also waits for quiesce_ack low before the controller goes idle
+  (datasheet section 4.2).
 
 ### Known issues
 
