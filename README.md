@@ -284,7 +284,7 @@ in the last column.
 | Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,589 cells, no unit within its budget | make synth-sn |
 | Worst setup slack, clk at 320 MHz and sn_in_clk at 800 MHz, slow corner, after synthesis, four builds | 0 or more | +490 ps, register to register +726 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
-| Top-level runs from random initial state, 11 configurations | all pass | 207 of 207 | make BLOCKS=sn test |
+| Top-level runs from random initial state, 11 configurations | all pass | 211 of 211 | make BLOCKS=sn test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 33 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
 | Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 194 ps against 320 ps) | make pnr |
@@ -323,6 +323,21 @@ follows.
 - A core that never acknowledges keeps the node in its entry until rst_n.
   The datasheet (section 7.1) states what STATUS then shows.
 - The ID register carries the release.
+
+### Changes after release 1.0
+
+The RTL and constraints differ from release 1.0 in the points below, and
+the ID register still reads 0x00534E10.
+
+- A SCAN packet that completes while the scan entry waits for quiesce_ack
+  is an overrun and sets OVERRUN and SCAN_FAIL (datasheet section 8.3).
+- After rst_n, core_reset_req rises only while core_reset_ack is low, and
+  the release takes only an acknowledge of the request that it holds. A
+  fuse controller therefore pulses repair_update in the release while
+  core_reset_req is high (sections 4 and 10).
+- sn_in_clk runs at up to 800 MHz (section 11.1). The constraints time it
+  at that rate and bound the bridge's pointer and FIFO read crossings by
+  one period of the faster clock, in place of asynchronous clock groups.
 
 ### Known issues
 
