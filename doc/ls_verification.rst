@@ -194,9 +194,9 @@ ls_ckpt            (DELAY, NC, L) =            pulses and scan enable only while
                                                the acknowledge
 =================  ==========================  ============================================
 
-The checkpoint cover job reaches a commit at step 63 and the end of a
-restore at step 117. Each proof was run once against deliberate changes in
-copies of the RTL (a checker enable from the wrong stage, no SAFE_OUT load
+In ``make formal`` the checkpoint cover job reaches a commit at step 51
+and the end of a restore at step 93. Each proof was run once against
+deliberate changes in copies of the RTL (a checker enable from the wrong stage, no SAFE_OUT load
 in reset, a write to the current bank, a shift one frame short, non-zero pad
 bits, a stop two cycles short and others), and each change was caught.
 
