@@ -515,10 +515,12 @@ make mutants coverage test formal lint elab
 ```
 
 The longest targets come first, so that make starts them first. On a
-clean clone, `bash .ci/run` took 24 minutes on 8 cores, and 89 minutes on
-2 cores of the same machine (`taskset -c 0,1`, so JOBS was 2) while other
-builds ran on its other cores. The 2-core run was made before the last
-eight lockstep runs and one scan-bench build were added. A finished Verilator build keeps its
+clean clone with an empty HOME, `bash .ci/run` took 31 minutes on 8 cores
+while two layout flows ran beside it. The last 2-core run (`taskset -c
+0,1`, so JOBS was 2) took 89 minutes while other builds ran on the
+machine's other cores. It was made on an earlier suite, before about 30 more
+top-level runs and two bridge unit-bench tests were added across the three
+blocks, and has not been repeated. A finished Verilator build keeps its
 executable and drops its objects and precompiled headers, which ccache
 gives back if the folder is built again, so a whole run leaves about 3 GB
 under `build/`.
