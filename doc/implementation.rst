@@ -126,14 +126,14 @@ The flat figure is the target figure. The hierarchical figure is the sum of
 the units in the next table and is higher, because logic is not shared
 across unit boundaries and every unit gets its own tie cells and fanout
 buffers. Buffers are those that ABC inserts for fanout, and the flow
-removes them at floorplan before timing repair.
+removes them at the start of global placement.
 
 =====================  ==========  =======  ==========  ==========  =======
 Build                  Flat cells  Buffers  Flat um2    Hier cells  Limit
 =====================  ==========  =======  ==========  ==========  =======
-EDT_EN = 0, 32 chains  3,303       337      586.7       3,775       5,000
-EDT_EN = 0, 64 chains  3,825       492      661.6       4,459       5,000
-defaults, 32 chains    3,421       414      601.0       3,740       none
+EDT_EN = 0, 32 chains  3,250       305      580.7       3,724       5,000
+EDT_EN = 0, 64 chains  3,821       486      659.1       4,417       5,000
+defaults, 32 chains    3,411       401      600.3       3,742       none
 =====================  ==========  =======  ==========  ==========  =======
 
 Both EDT_EN = 0 builds meet the limit of 5,000 cells in both counts.
@@ -151,21 +151,21 @@ sequential columns are for 32 chains without mlb_edt.
 Unit        32 ch    um2     64 ch    um2     defaults   um2     Flops  Latches  ICG
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 mlb_wsp     271      51.2    271      51.2    271        51.2    95     0        2
-mlb_prpg    541      64.6    836      96.7    417        53.2    32     0        1
+mlb_prpg    541      64.6    836      96.7    399        51.0    32     0        1
 mlb_cmp     274      43.7    471      69.7    302        43.6    64     0        2
-mlb_occ     99       13.3    99       13.3    97         13.2    13     0        1
-mlb_seq     1,374    292.8   1,370    292.2   1,306      289.4   601    0        1
-mlb_regs    1,213    166.7   1,409    189.4   1,266      170.2   174    0        0
+mlb_occ     102      13.4    102      13.4    102        13.4    13     0        1
+mlb_seq     1,321    291.4   1,326    291.3   1,322      292.0   601    0        1
+mlb_regs    1,212    166.5   1,408    189.2   1,265      170.0   174    0        0
 mlb_edt     absent           absent           64         10.5
 top level   3        0.8     3        0.8     17         2.0     2      0        0
-controller  3,775    633.1   4,459    713.3   3,740      633.3
+controller  3,724    631.5   4,417    712.3   3,742      633.7
 mlb_wbr     458      70.6    458      70.6    458        70.6    64     64       2
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 
 Flops map to ``DFFHQx4_ASAP7_75t_R``, the one ASAP7 flop with a true
 output, so a stored bit costs one cell and 0.36 um2. An enable is built
 from a mux or from one of the clock gates. The signature ring in mlb_seq
-accounts for 512 of its 601 flops. Per-unit counts can move by about 120
+accounts for 512 of its 601 flops. Per-unit counts can move by about 140
 cells between builds as ABC restructures the logic (mlb_prpg is an
 example), so the flat totals above are the reference.
 
@@ -208,9 +208,9 @@ given at BC with ideal clocks and is not a sign-off figure.
 ============  =======  =========  =======  ==========  ==============  =====  ====
 Build         clk      clk reg    WRCK     WRCK reg    WRSTN recovery  TNS    Hold
 ============  =======  =========  =======  ==========  ==============  =====  ====
-flat_noedt32  826.2    2,473.7    0.0      0.0         13,993.6        0.0    36.7
-flat_noedt64  802.2    2,477.8    0.0      0.0         13,993.6        0.0    36.7
-flat_default  807.8    2,444.0    0.0      0.0         13,993.6        0.0    36.7
+flat_noedt32  803.0    2,476.1    0.0      0.0         13,993.6        0.0    36.7
+flat_noedt64  780.0    2,492.1    0.0      0.0         13,993.6        0.0    36.7
+flat_default  746.6    2,401.3    0.0      0.0         13,993.6        0.0    36.7
 ============  =======  =========  =======  ==========  ==============  =====  ====
 
 All slacks are in ps. No path violates setup or hold in any build. The
@@ -226,13 +226,13 @@ Worst paths
 -----------
 
 The worst paths of ``flat_noedt32`` are listed below. The other builds show
-paths of the same kind within 30 ps.
+paths of the same kind within 80 ps.
 
 =====  ==========================  ==========================  =====  ========  =======
 Clock  Startpoint                  Endpoint                    Cells  Arrival   Slack
 =====  ==========================  ==========================  =====  ========  =======
-clk    PENABLE (input)             PRDATA[14] (output)         9      1,361.3   826.2
-clk    u_regs seed[2]              u_seq.pattern_left[7]       12     643.8     2,473.7
+clk    PENABLE (input)             PRDATA[0] (output)          10     1,384.5   803.0
+clk    u_occ count[0]              u_seq.pattern_left[14]      12     641.4     2,476.1
 WRCK   u_wbr g_cell[15] so         u_wbr g_cell[15] update_q   1      101.9     0.0
 =====  ==========================  ==========================  =====  ========  =======
 
@@ -266,7 +266,9 @@ reduced. ``scripts/pnr.sh`` cleans ``build/pnr``, runs the flow's ``finish`` tar
 at most four cores and then runs its own sign-off script on the result
 through the flow's ``run`` target. ``scripts/netlist_sim.sh`` then simulates
 the synthesized netlist. The make target fails if any check below fails or
-if a report is missing.
+if a report is missing. The flow of ``make pnr`` finished in 55 min on four
+cores of a machine shared with other builds, 42 min of it in detailed
+routing.
 
 The floorplan and placement settings are listed below. Other layout
 settings are the flow's defaults for ASAP7.
@@ -297,7 +299,7 @@ Check                           Result     Limit      Status
 signal nets routed              all        all        pass
 router DRC violations           0          0          pass
 worst setup slack, WC           0.0 ps     0 ps       pass
-worst hold slack, WC            20.2 ps    0 ps       pass
+worst hold slack, WC            21.9 ps    0 ps       pass
 worst setup slack, BC           0.0 ps     0 ps       pass
 worst hold slack, BC            5.5 ps     0 ps       pass
 max-slew violations, WC         0          0          pass
@@ -321,11 +323,11 @@ negative.
 =========================================  =========  =========
 Figure                                     WC         BC
 =========================================  =========  =========
-worst setup slack, flops and output ports  376.2 ps   854.8 ps
-largest latch time borrow                  118.6 ps   54.0 ps
-borrow allowed by the WRCK high phase      10,015 ps  10,000 ps
-worst slew, limit 320 ps                   210.4 ps   119.3 ps
-worst capacitance, pin limit 23.0 fF       6.9 fF     6.9 fF
+worst setup slack, flops and output ports  392.9 ps   859.7 ps
+largest latch time borrow                  118.2 ps   53.8 ps
+borrow allowed by the WRCK high phase      10,014 ps  10,000 ps
+worst slew, limit 320 ps                   199.2 ps   112.2 ps
+worst capacitance, pin limit 23.0 fF       11.8 fF    11.8 fF
 largest fanout, limit 32                   32         32
 =========================================  =========  =========
 
@@ -338,8 +340,8 @@ corner and then the list of violators. A section that is missing, such as
 the fanout section when no fanout limit is set, or a row that does not
 parse fails the run.
 
-The worst setup path at flops and ports is the APB read from PSEL to
-PRDATA through the register decode of mlb_regs, as after synthesis. The
+The worst setup path at flops and ports is the APB read from PENABLE to
+PRDATA[13] through the register decode of mlb_regs, as after synthesis. The
 tightest hold path at BC runs from the core clock gate's enable flop in
 mlb_occ to the enable pin of the gate, whose clock arrives about 86 ps
 later at the end of the clk tree.
@@ -357,20 +359,55 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          3,813            4,400
+cells                          3,809            4,388
 utilization                    44.9 %           49.3 %
-cell area                                       730.6 um2
+cell area                                       730.7 um2
 core                                            38.7 x 38.3 um
-wire length                                     16,493 um
+wire length                                     16,092 um
 =============================  ===============  ===============
 
-The placed count is the synthesized netlist plus the flow's input and
-output buffers and the buffers of the fanout and slew repair. Routing adds
-587 cells, 410 of them hold buffers and 92 clock-tree buffers and balancing
-loads. Hold buffers are needed mainly on input paths, whose minimum input
-delay (62.5 ps on clk) is below the clock insertion delay at BC (about
-120 ps), and on paths into gated clock branches, which are later than the
-ungated ones.
+The placed design contains 3,459 cells of the synthesized netlist, 160
+input and 146 output buffers inserted at placement and 44 buffers of the
+fanout and slew repair. Clock-tree synthesis and routing add the 579 cells
+listed below, as counted on ``6_final.odb`` of ``make pnr``. The hold buffer
+counts are those of the resizer's own logs.
+
+=========================================  =====
+Cells added after placement                Count
+=========================================  =====
+clock-tree buffers                         99
+latency balancing delay buffers            16
+clock-tree dummy loads                     64
+hold buffers after clock-tree synthesis    382
+hold buffers after global routing          18
+total                                      579
+=========================================  =====
+
+In the layout of ``make pnr`` each hold buffer was traced back through the
+other hold buffers and the input buffers to the port or cell that drives
+its path. The origins are listed below. Most of the buffers (229) sit on
+input paths, whose minimum input delay (62.5 ps on clk) is below the clock
+insertion delay at BC (about 120 ps). The rest start at internal logic, and
+124 of those 171 are on paths that end only at flops behind a clock gate
+(96 of them at the MISR), because the gated branches are later than the
+ungated ones. The core_scan_out paths also end at the MISR.
+
+=====================  ============
+Origin                 Hold buffers
+=====================  ============
+core_scan_out          109
+PWDATA                 66
+WPI                    16
+rst_n                  9
+core_reset_ack         9
+quiesce_ack            6
+PADDR                  6
+PENABLE                3
+PSEL                   3
+PWRITE                 2
+internal logic         171
+total                  400
+=====================  ============
 
 Gate-level simulation
 ---------------------
