@@ -116,10 +116,10 @@ named in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,303 cells | make synth |
-| Same at 64 chains | | 3,825 cells | make synth |
+| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,250 cells | make synth |
+| Same at 64 chains | | 3,821 cells | make synth |
 | Boundary cell | | 6 cells, 1.0 um2 | make synth |
-| Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +802 ps (64 chains), +826 ps (32 chains) | make synth |
+| Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +780 ps (64 chains), +803 ps (32 chains) | make synth |
 | Top-level runs from random initial state | all pass | 85 of 85 | make test |
 | Pattern overhead beyond 4L | at most 8 cycles | S + 2 cycles, 3 to 8 for S = 1 to 6 | make test |
 | Stuck-at coverage, 1,024 patterns, testbench core | at least 90 % | 99.83 % | make faultcov |
@@ -131,14 +131,14 @@ named in the last column.
 | Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 rows that plant | make mutants |
 | Formal proofs (capture pulses, wrapper transparency) | all proved | 3 unbounded proofs and 2 covers pass | make formal |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 210 ps against 320 ps) | make pnr |
-| Worst setup slack at flops and ports, WC and BC, after routing | 0 or more | +376 / +855 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +20.2 / +5.5 ps | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 199 ps against 320 ps) | make pnr |
+| Worst setup slack at flops and ports, WC and BC, after routing | 0 or more | +393 / +860 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +21.9 / +5.5 ps | make pnr |
 | Synthesized netlist from X in Icarus, one top-level run | control outputs known, run passes | both pass | make pnr |
 
 Over all endpoints the setup slack after routing is 0.0 ps at both
 corners. That figure is the time borrowed by the boundary update latches
-(119 ps at WC of their 10 ns high phase), which open at the WRCK edge that
+(118 ps at WC of their 10 ns high phase), which open at the WRCK edge that
 launches the shift stage. The implementation datasheet gives the details.
 
 ### Release 1.0
