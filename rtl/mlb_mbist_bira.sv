@@ -405,14 +405,17 @@ module mlb_mbist_bira
   assign entry_end = (entry == ENTRY_WIDTH'(LIST_SLOTS));
 
   // The entry is read as an AND-OR over the decoded index, which maps to
-  // fewer cells than an indexed multiplexer in this flow.
+  // fewer cells than an indexed multiplexer in this flow. The valid bit is
+  // part of the select, so that an empty slot, whose fields have no reset,
+  // reads as zero and no unknown value reaches the search in a four-state
+  // simulation of the netlist.
   always_comb begin
     entry_valid = 1'b0;
     entry_addr  = '0;
     entry_col   = '0;
     for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
-      if (entry[ENTRY_INDEX_WIDTH-1:0] == ENTRY_INDEX_WIDTH'(slot)) begin
-        entry_valid |= list_valid[slot];
+      if ((entry[ENTRY_INDEX_WIDTH-1:0] == ENTRY_INDEX_WIDTH'(slot)) && list_valid[slot]) begin
+        entry_valid = 1'b1;
         entry_addr |= list_addr[slot];
         entry_col |= list_col[slot];
       end
