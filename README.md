@@ -280,8 +280,8 @@ in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Node area, default build, flat | under 5,000 cells (plan limit) | 5,910 cells, missed | make synth-sn |
-| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,589 cells, no unit within its budget | make synth-sn |
+| Node area, default build, flat | under 5,000 cells (plan limit) | 5,746 cells, missed | make synth-sn |
+| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,533 cells, no unit within its budget | make synth-sn |
 | Worst setup slack, clk at 320 MHz and sn_in_clk at 800 MHz, slow corner, after synthesis, four builds | 0 or more | +490 ps, register to register +726 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
 | Top-level runs from random initial state, 11 configurations | all pass | 211 of 211 | make BLOCKS=sn test |
@@ -345,7 +345,7 @@ The area target is missed. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Area over the plan's limit (5,910 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports, and the four-phase entry of release 1.0 added 198. The redundancy analysis (1,922 cells against 900) and the March engine (1,162 against 600) remain the largest excesses, and the datasheet's features are all built. |
+| Area over the plan's limit (5,746 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,922 cells against 900) and the March engine (1,160 against 600) remain the largest excesses, and the datasheet's features are all built. |
 | Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners, which took its hold buffers from 574 of 814 to 189 of 422. The rest serve the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
 | A core that never acknowledges holds the node | A disable or ABORT waits for quiesce_ack, so the node leaves such an entry only at rst_n. The datasheet asks the core to answer every quiesce_req. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
