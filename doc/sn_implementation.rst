@@ -8,10 +8,11 @@ Design
 ======
 
 The node is synthesized and timed on the ASAP7 PDK with the stock OpenROAD
-flow scripts, from the same flow settings as the LBIST. ``make synth`` runs
-``scripts/synth.sh sn``, which calls the flow's ``synth`` target once per
-build with ``syn/sn_config.mk`` and ``syn/sn_constraints.sdc``. Both
-blocks' configurations include the shared settings of ``syn/flow.mk``: the
+flow scripts, from the same flow settings as the LBIST. ``make synth-sn``,
+which ``make synth`` includes, runs ``scripts/synth.sh sn``. The script
+calls the flow's ``synth`` target once per build with ``syn/sn_config.mk``
+and ``syn/sn_constraints.sdc``. Both blocks' configurations include the
+shared settings of ``syn/flow.mk``: the
 slang frontend, the ASAP7 clock-gate wrapper ``syn/mlb_clock_gate_asap7.sv``
 in place of ``rtl/mlb_clock_gate.sv``, cells mapped at the slow corner (WC)
 and hold checked at the fast corner (BC). Clocks are ideal after synthesis.
@@ -86,89 +87,89 @@ Area
 ----
 
 The table gives the cells of each unit in the hierarchical default build
-against the plan's budget, as measured by ``make synth``. The cells of a
+against the plan's budget, as measured by ``make synth-sn``. The cells of a
 hierarchical build include buffers on constant and pass-through port bits
 that the flat build removes.
 
 ==========================  ======  =====  =====
 Unit                        Budget  Cells  Flops
 ==========================  ======  =====  =====
-mlb_sn_regs                 1,000   1,195  193
+mlb_sn_regs                 1,000   1,150  193
 mlb_mbist_bira              900     1,922  243
-mlb_mbist_seq               600     1,162  159
+mlb_mbist_seq               600     1,160  159
 mlb_mbist_collar, two       400     460    64
-mlb_sn_scan and mlb_sn_occ  400     886    132
+mlb_sn_scan and mlb_sn_occ  400     877    132
 mlb_sn_link                 250     485    69
 mlb_mbist_repair            400     472    136
 Top level                   none    7      2
-Total                       3,950   6,589  998
+Total                       3,950   6,533  998
 ==========================  ======  =====  =====
 
-The flat default build has 5,910 cells (851 um2, 495 of them buffers),
-against the plan's limit of 5,000, so the node misses its area limit. The
-other flat builds have 6,479 cells at 32 channels, 6,283 at a 32-bit bus
-and 6,711 with the bridge, which alone takes 975 cells in the hierarchical
-build. No unit is within its budget. The four-phase quiesce entry of
-release 1.0 added one handshake state to mlb_sn_regs and 198 cells to the
-flat default build, which had 5,712 cells before it.
+The flat default build has 5,746 cells (842 um2, 494 of them buffers),
+against the plan's limit of 5,000, so the node misses its area limit and
+``make synth-sn`` ends with an error after printing its tables. The other
+flat builds have 6,526 cells at 32 channels, 6,198 at a 32-bit bus and
+6,602 with the bridge, which alone takes 975 cells in the hierarchical
+build. No unit is within its budget.
 
-The first implementation had 6,265 cells flat. A second pass over every
-unit but the register file and the bridge took 553 cells out without a
-change at the ports. The collars now compare without a register and the
-engine keeps one record register, the repair stages share their load
-selects, the scan host rotates by the slice offset alone, and the analysis
-decodes the failing bits of a record in one tree. The largest excess
-remains the redundancy analysis, whose eight-entry fail list with its
-parallel address and bit compares, record decode and best-allocation
-compare take most of its area. Two datasheet rules cost notable area: the
-tie-break on the lowest addresses needs the best-allocation register and
-its compare (about 225 cells), and a slice at any bit offset needs a
-barrel rotator (about 175 cells).
+The units are built for area where the datasheet allows it. The collars
+compare without a register, the March engine keeps one record register,
+the repair stages share their load selects, the scan host rotates by the
+slice offset alone, and the analysis decodes the failing bits of a record
+in one tree. The largest excess is the redundancy analysis, whose
+eight-entry fail list with its parallel address and bit compares, record
+decode and best-allocation compare take most of its area. Two datasheet
+rules cost notable area. The tie-break on the lowest addresses needs the
+best-allocation register and its compare, and a slice at any bit offset
+needs a barrel rotator.
 
 Timing
 ------
 
 No setup path fails at the slow corner in any build, with clk at 320 MHz
 and sn_in_clk at 800 MHz. The table gives the worst setup slack after
-synthesis in picoseconds, from the flat builds.
+synthesis in picoseconds, from the flat builds, as measured by
+``make synth-sn``.
 
 =======  ==============  ===============  ====================
 Build    Any path        Register to      sn_in_clk, register
                          register         to register
 =======  ==============  ===============  ====================
-default  +1,187          +2,184           none
-ch32     +1,187          +2,185           none
-bus32    +1,187          +2,098           none
-async    +490            +2,055           +726
+default  +1,187          +2,069           none
+ch32     +1,187          +2,046           none
+bus32    +1,187          +2,106           none
+async    +490            +2,117           +726
 =======  ==============  ===============  ====================
 
 The worst path of the builds without the bridge is the collar's two-input
 select from a functional memory input to the memory output (func_mem_en to
-mem_en), a pass-through that spends 60 % of the period in the port budgets.
-In the async build it runs from sn_in_sop into a FIFO memory entry, after
-an input delay of 375 ps. The worst register-to-register paths of clk are
-inside mlb_mbist_bira, from the record stage to the fail list. The longest
-cross-unit chain runs from sn_in_sop or sn_in_valid through mlb_sn_link and
-mlb_sn_scan to the register file, with over 1,330 ps to spare. Hold after
-synthesis with ideal clocks is at least +36.7 ps in the builds without the
-bridge. In the async build it is +10.9 ps, at the slow corner, from
+mem_en, or func_mem_we to mem_we at a 32-bit bus), a pass-through that
+spends 60 % of the period in the port budgets. In the async build it runs
+from sn_in_sop into a FIFO memory entry, after an input delay of 375 ps.
+The worst register-to-register paths of clk are inside mlb_mbist_bira, from
+the record address to the fail list or its no-repair flag. In the
+hierarchical builds without the bridge the longest cross-unit chain runs
+from sn_in_sop through mlb_sn_link and mlb_sn_scan to the register file,
+with at least 1,289 ps to spare. Hold after synthesis with ideal clocks is
+at least +36.7 ps in the builds without the bridge. In the async build it is +10.9 ps, at the slow corner, from
 sn_in_rst_n to the bridge's reset_sample flop, whose minimum input delay is
 25 ps.
 
 The bounded clock crossings are listed below with their worst endpoint,
-setup at the slow corner, as measured by ``make synth``. Every path report
-shows a max_delay requirement of 1,250 ps in place of a capture clock edge.
+setup at the slow corner, as measured by ``make synth-sn``. Every path
+report shows a max_delay requirement of 1,250 ps in place of a capture
+clock edge.
 
 =============================  =========  =======  =======  =======  =======
 Crossing                       Endpoints  Arrival  Slack    Arrival  Slack
                                           flat     flat     hier     hier
 =============================  =========  =======  =======  =======  =======
 write pointer to synchronizer  4          183.5    +1,047   141.2    +1,090
-read pointer to synchronizer   4          275.7    +955     139.1    +1,092
+read pointer to synchronizer   4          269.3    +962     139.1    +1,092
 FIFO memory to out_entry       18         332.5    +909     236.8    +994
 =============================  =========  =======  =======  =======  =======
 
-The report of ``make synth`` fails if a clock period differs from the
+The report of ``make synth-sn`` fails if a clock period differs from the
 block's data file, if a crossing in a build with the bridge has no bounded
 path or another bound, or if any other path between the clocks is timed.
 
