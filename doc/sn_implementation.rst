@@ -182,18 +182,20 @@ Flow
 ``make pnr`` lays out the node's default build whole (``rtl/mlb_sn.f``, no
 parameter overrides) with the stock OpenROAD flow, from the same
 ``syn/sn_config.mk`` and ``syn/sn_constraints.sdc`` as ``make synth``. At
-about 6,300 placed cells the node is far below 40,000, so it is never split
+about 5,900 placed cells the node is far below 40,000, so it is never split
 or reduced. The make target runs ``scripts/pnr.sh`` and then
 ``scripts/netlist_sim.sh`` for each block in ``BLOCKS``, the LBIST first,
 and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
 cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
 cores and then runs its sign-off script on the result through the flow's
 ``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
-an existing layout. The last run was stopped in detailed routing by the end
-of the process that ran it, under heavy load from other builds, and was
-resumed from the routing stage with the flow's ``finish`` target, after
-which ``scripts/pnr.sh sn --check-only`` and ``scripts/netlist_sim.sh sn``
-ran on the result. Its time is therefore not given.
+an existing layout. The flow's stages of the run below took 81 minutes on
+four cores of a machine shared with other builds.
+
+The layout below was made on the RTL before the fail-list entry select of
+mlb_mbist_bira took the entry's valid bit. That change adds the valid bit
+to one select term and changes no port. Its synthesized netlist is the one
+that section 4.4 simulates, and the layout has not been repeated on it.
 
 The floorplan and placement settings come from ``syn/flow.mk`` and are the
 LBIST's, as listed below. Other layout settings are the flow's defaults
@@ -218,18 +220,18 @@ parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
 clocks and checks setup, hold and the electrical limits at the slow (WC)
 and fast (BC) corners. The clock periods are read back from the final
 constraints, so a relaxed clock fails the run, and a report section that
-is missing or does not parse also fails it. The results of ``make pnr``
-are given in the table.
+is missing or does not parse also fails it. The results of
+``make pnr BLOCKS=sn`` are given in the table.
 
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              6,568       all        pass
+signal nets routed              6,636       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           852.4 ps    0 ps       pass
-worst hold slack, WC            21.5 ps     0 ps       pass
-worst setup slack, BC           1,199.8 ps  0 ps       pass
-worst hold slack, BC            14.5 ps     0 ps       pass
+worst setup slack, WC           891.7 ps    0 ps       pass
+worst hold slack, WC            21.2 ps     0 ps       pass
+worst setup slack, BC           1,200.9 ps  0 ps       pass
+worst hold slack, BC            1.9 ps      0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -237,7 +239,7 @@ max-slew violations, BC         0           0          pass
 max-capacitance violations, BC  0           0          pass
 max-fanout violations, BC       0           0          pass
 clk period                      3,125 ps    3,125 ps   pass
-sn_in_clk period                3,125 ps    3,125 ps   pass
+sn_in_clk period                1,250 ps    1,250 ps   pass
 unconstrained endpoints         none        none       pass
 ==============================  ==========  =========  ======
 
@@ -249,17 +251,14 @@ below.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew, limit 320 ps               193.6 ps   100.5 ps
-worst capacitance, pin limit 23.0 fF   4.7 fF     4.7 fF
+worst slew, limit 320 ps               211.8 ps   102.1 ps
+worst capacitance, pin limit 23.0 fF   10.8 fF    10.8 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
 ``core_clk`` is the only endpoint without a delay, as after synthesis, and
 the check ignores it. The default build has no sinks on ``sn_in_clk``, which
-is defined so that ``sn_in_rst_n`` carries a delay. The layout above was
-made while the constraints gave ``sn_in_clk`` a period of 3,125 ps, as the
-table shows. No path of the default build starts or ends on that clock, so
-its present period of 1,250 ps changes no other figure.
+is defined so that ``sn_in_rst_n`` carries a delay.
 
 The worst setup and hold paths of this run were not read out beyond their
 slack.
@@ -267,30 +266,27 @@ slack.
 Cells and area
 --------------
 
-The figures below were measured by ``make pnr``. Cell counts and areas
+The figures below were measured by ``make pnr BLOCKS=sn``. Cell counts and areas
 exclude tap, filler and decap cells, and utilization is the cell area over
 the core area.
 
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          5,800            6,444
-utilization                    45.8 %           50.8 %
-cell area                                       932.3 um2
-core                           43.0 x 42.7 um   43.0 x 42.7 um
-wire length                                     25,509 um
+cells                          5,874            6,506
+utilization                    45.7 %           50.5 %
+cell area                                       938.6 um2
+core                           43.3 x 42.9 um   43.3 x 42.9 um
+wire length                                     25,698 um
 =============================  ===============  ===============
 
-Clock-tree synthesis and routing add 644 cells to the placed netlist, 422
-of them hold buffers (379 at clock-tree synthesis and 43 after global
-routing, as the flow's own log counts them). Each hold buffer was traced
-back through other hold and input buffers to the port or cell that drives
-it: 189 sit on ``mem_rdata``, 69 on ``sn_in_data`` and 46 on
-``core_scan_out``. With a minimum input delay of 2 % (62.5 ps) on
-mem_rdata, the earlier layout placed 574 of its 814 hold buffers there.
-The 189 that remain serve the slow corner, where the collars' clock
-insertion after global routing (275 ps) is larger than at BC (149 ps),
-while the memory's own clock latency is not modelled in the constraint.
+Clock-tree synthesis and routing add 632 cells to the placed netlist, 417
+of them hold buffers (360 at clock-tree synthesis and 57 after global
+routing, as the flow's own log counts them). The hold buffers of this run
+were not traced back to their ports. mem_rdata is timed from the memory's
+clock-to-output at both corners, while the memory's own clock latency is
+not modelled, so the collars' larger clock insertion at the slow corner
+still needs hold buffers on it.
 
 Gate-level simulation
 ---------------------
@@ -301,8 +297,13 @@ Gate-level simulation
 and keeps the default parameters. The tests are in
 ``dv/sn/netlist/test_sn_netlist.py``. Each runs in its own simulation, so
 every net starts at X, and its expected values come from the node's
-transaction model and its March and repair model. The results of
-``make pnr`` are listed below.
+transaction model and its March and repair model. The results below are
+those of the current RTL, synthesized by the flow's ``synth`` target with
+the settings of ``make pnr BLOCKS=sn`` and simulated by
+``scripts/netlist_sim.sh sn``. On the netlist of the layout in section
+4.2, test_packets_and_march did not see its BIST run end, because the
+unknown address of an empty fail-list slot reached the BIST done flag
+before the valid mask. The select with the valid bit removed that path.
 
 ======================  ======  ====================================================
 Test                    Result  Checks
