@@ -181,19 +181,16 @@ Flow
 
 ``make pnr`` lays out the node's default build whole (``rtl/mlb_sn.f``, no
 parameter overrides) with the stock OpenROAD flow, from the same
-``syn/sn_config.mk`` and ``syn/sn_constraints.sdc`` as ``make synth``. At
-about 6,300 placed cells the node is far below 40,000, so it is never split
-or reduced. The make target runs ``scripts/pnr.sh`` and then
+``syn/sn_config.mk`` and ``syn/sn_constraints.sdc`` as ``make synth-sn``.
+At 6,439 cells after routing the node is far below 40,000, so it is never
+split or reduced. The make target runs ``scripts/pnr.sh`` and then
 ``scripts/netlist_sim.sh`` for each block in ``BLOCKS``, the LBIST first,
 and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
 cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
 cores and then runs its sign-off script on the result through the flow's
 ``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
-an existing layout. The last run was stopped in detailed routing by the end
-of the process that ran it, under heavy load from other builds, and was
-resumed from the routing stage with the flow's ``finish`` target, after
-which ``scripts/pnr.sh sn --check-only`` and ``scripts/netlist_sim.sh sn``
-ran on the result. Its time is therefore not given.
+an existing layout. ``make pnr BLOCKS=sn`` reported that the flow finished
+in 57 min on four cores of a machine shared with other builds.
 
 The floorplan and placement settings come from ``syn/flow.mk`` and are the
 LBIST's, as listed below. Other layout settings are the flow's defaults
@@ -218,18 +215,18 @@ parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
 clocks and checks setup, hold and the electrical limits at the slow (WC)
 and fast (BC) corners. The clock periods are read back from the final
 constraints, so a relaxed clock fails the run, and a report section that
-is missing or does not parse also fails it. The results of ``make pnr``
-are given in the table.
+is missing or does not parse also fails it. The results of
+``make pnr BLOCKS=sn`` are given in the table.
 
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              6,568       all        pass
+signal nets routed              6,566       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           852.4 ps    0 ps       pass
-worst hold slack, WC            21.5 ps     0 ps       pass
-worst setup slack, BC           1,199.8 ps  0 ps       pass
-worst hold slack, BC            14.5 ps     0 ps       pass
+worst setup slack, WC           891.0 ps    0 ps       pass
+worst hold slack, WC            23.2 ps     0 ps       pass
+worst setup slack, BC           1,199.1 ps  0 ps       pass
+worst hold slack, BC            11.6 ps     0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -237,7 +234,7 @@ max-slew violations, BC         0           0          pass
 max-capacitance violations, BC  0           0          pass
 max-fanout violations, BC       0           0          pass
 clk period                      3,125 ps    3,125 ps   pass
-sn_in_clk period                3,125 ps    3,125 ps   pass
+sn_in_clk period                1,250 ps    1,250 ps   pass
 unconstrained endpoints         none        none       pass
 ==============================  ==========  =========  ======
 
@@ -249,48 +246,65 @@ below.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew, limit 320 ps               193.6 ps   100.5 ps
-worst capacitance, pin limit 23.0 fF   4.7 fF     4.7 fF
+worst slew, limit 320 ps               200.1 ps   92.1 ps
+worst capacitance, pin limit 23.0 fF   3.3 fF     3.4 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
 ``core_clk`` is the only endpoint without a delay, as after synthesis, and
 the check ignores it. The default build has no sinks on ``sn_in_clk``, which
-is defined so that ``sn_in_rst_n`` carries a delay. The layout above was
-made while the constraints gave ``sn_in_clk`` a period of 3,125 ps, as the
-table shows. No path of the default build starts or ends on that clock, so
-its present period of 1,250 ps changes no other figure.
+is defined so that ``sn_in_rst_n`` carries a delay.
 
-The worst setup and hold paths of this run were not read out beyond their
-slack.
+The worst setup path at WC runs from the March engine's element register
+(``g_mbist.u_seq.element[1]``) through 14 cells to ``mem_wdata[33]``,
+arriving at 1,296.5 ps against 2,187.5 ps required. The worst hold path at
+BC runs from ``u_occ.gate_enable`` through three hold buffers to the enable
+of the core clock gate, a clock-gating check.
 
 Cells and area
 --------------
 
-The figures below were measured by ``make pnr``. Cell counts and areas
-exclude tap, filler and decap cells, and utilization is the cell area over
-the core area.
+The figures below were measured by ``make pnr BLOCKS=sn``. Cell counts and
+areas exclude tap, filler and decap cells, and utilization is the cell area
+over the core area.
 
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          5,800            6,444
-utilization                    45.8 %           50.8 %
-cell area                                       932.3 um2
-core                           43.0 x 42.7 um   43.0 x 42.7 um
-wire length                                     25,509 um
+cells                          5,802            6,439
+utilization                    45.5 %           50.4 %
+cell area                      843.8 um2        934.4 um2
+core                           43.2 x 42.9 um   43.2 x 42.9 um
+wire length                                     25,128 um
 =============================  ===============  ===============
 
-Clock-tree synthesis and routing add 644 cells to the placed netlist, 422
-of them hold buffers (379 at clock-tree synthesis and 43 after global
-routing, as the flow's own log counts them). Each hold buffer was traced
-back through other hold and input buffers to the port or cell that drives
-it: 189 sit on ``mem_rdata``, 69 on ``sn_in_data`` and 46 on
-``core_scan_out``. With a minimum input delay of 2 % (62.5 ps) on
-mem_rdata, the earlier layout placed 574 of its 814 hold buffers there.
-The 189 that remain serve the slow corner, where the collars' clock
-insertion after global routing (275 ps) is larger than at BC (149 ps),
-while the memory's own clock latency is not modelled in the constraint.
+Placement removes the 494 buffers of the synthesized netlist, inserts 191
+input and 255 output buffers at the ports, and adds 53 buffers on 30 nets
+to repair slew and fanout. Clock-tree synthesis and routing add 637 cells to
+the placed netlist, 418 of them hold buffers (362 at clock-tree synthesis
+and 56 after global routing, as the flow's own logs count them).
+
+Each hold buffer of the final layout was traced back through other hold and
+input buffers to the port or cell that drives it. The origins are listed
+below.
+
+===============================================  ============
+Origin                                           Hold buffers
+===============================================  ============
+mem_rdata                                        187
+sn_in_data                                       67
+core_scan_out                                    48
+ten other input ports                            57
+logic cells and flops inside the node            59
+Total                                            418
+===============================================  ============
+
+The other input ports are core_reset_ack (9), rst_n (8), quiesce_ack and
+repair_si (6 each), repair_update, repair_wait, sn_in_valid and sn_in_sop
+(5 each), and repair_shift and node_id (4 each). mem_rdata is timed from
+the fakeram's clock-to-output at both corners, while the memory's own clock
+latency is not modelled, so its hold buffers make up for the clock
+insertion to the collars' flops.
 
 Gate-level simulation
 ---------------------
@@ -302,7 +316,7 @@ and keeps the default parameters. The tests are in
 ``dv/sn/netlist/test_sn_netlist.py``. Each runs in its own simulation, so
 every net starts at X, and its expected values come from the node's
 transaction model and its March and repair model. The results of
-``make pnr`` are listed below.
+``make pnr BLOCKS=sn`` are listed below.
 
 ======================  ======  ====================================================
 Test                    Result  Checks
@@ -338,9 +352,6 @@ inputs on while their qualifiers are low.
 In the March run memory 0 has three stuck-at cells, two of them in bit 5,
 and memory 1 has none. The run reads REPAIRED and GOOD, with a spare row
 and a spare column on memory 0, after 20,480 and 10,240 memory requests.
-The bench was also run on two netlists with one connection changed, in the
-link's output register and in the collar's write data, and
-test_packets_and_march failed on both.
 
 Open items
 ----------
