@@ -276,8 +276,7 @@ listed in `rtl/mlb_sn_sva.f`. Software sees the node through
 ### Measured results
 
 Every figure below was measured on the current RTL by the make target named
-in the last column, except the layout rows, which come from the RTL before
-the last change to mlb_mbist_bira (see the known issues).
+in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -287,12 +286,12 @@ the last change to mlb_mbist_bira (see the known issues).
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
 | Top-level runs from random initial state, 11 configurations | all pass | 211 of 211 | make BLOCKS=sn test |
 | Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 33 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
-| Layout, default build: nets routed, router DRC | all routed, 0 | all 6,636 routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 212 ps against 320 ps) | make pnr |
-| Worst setup slack, WC and BC, after routing | 0 or more | +892 / +1,201 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +21.2 / +1.9 ps | make pnr |
-| Hold buffers | no target | 417 | make pnr |
-| Synthesized netlist of the current RTL from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | flow synthesis and scripts/netlist_sim.sh sn |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all 6,566 routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 200 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +891 / +1,199 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +23.2 / +11.6 ps | make pnr |
+| Hold buffers, total and on mem_rdata | no target | 418 and 187 | make pnr |
+| Synthesized netlist from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | make pnr |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
 | RTL line coverage (procedural lines) | at least 90 % | 100 % (916) | make BLOCKS=sn coverage |
 | RTL branch coverage | at least 90 % | 100 % (342) | make BLOCKS=sn coverage |
@@ -347,8 +346,7 @@ The area target is missed. The items below are open.
 | Item | Reason |
 |---|---|
 | Area over the plan's limit (5,746 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,922 cells against 900) and the March engine (1,160 against 600) remain the largest excesses, and the datasheet's features are all built. |
-| Layout not repeated after the fail-list select change | The layout figures come from `make pnr BLOCKS=sn` on the RTL before the fail-list entry select of mlb_mbist_bira took the valid bit. On that netlist test_packets_and_march failed from X, because an empty slot's unknown address reached the BIST done flag before the valid mask. The change adds one term per slot to a select, changes no port, and its synthesized netlist passes both tests, but it has not been laid out. |
-| Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners. Some hold buffers remain on it at the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
+| Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners, and 187 of the layout's 418 hold buffers sit on it. They serve the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
 | A core that never acknowledges holds the node | A disable or ABORT waits for quiesce_ack, so the node leaves such an entry only at rst_n. The datasheet asks the core to answer every quiesce_req. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
 | Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
