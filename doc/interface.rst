@@ -637,7 +637,13 @@ waiting for the EDT marker         exit sequence at once
 load, the final unload included    exit sequence at the end of the current
                                    shift cycle, after its pulse and its PRPG
                                    advance at edge R + 4i, so run_bits show
-                                   the advanced state until isolate clears
+                                   the advanced state until isolate clears.
+                                   An ABORT in the last cycle of shift cycle
+                                   i < L, the cycle that ends at edge R + 4i,
+                                   also makes shift i + 1: its pulse at edge
+                                   R + 4i + 3 with core_scan_en high and its
+                                   advance at edge R + 4i + 4, after which
+                                   the exit sequence begins
 settle, before the launch          exit sequence at once
 launch and capture                 exit sequence after the capture pulse, so
                                    the launch pulse is never separated from it
