@@ -110,13 +110,7 @@ module mlb_mbist_seq
   // ==========================================================================
   // Memory under test
   // ==========================================================================
-  assign selected = mbist.select[NUM_MEMS-1:0];
-
-  // the register file keeps SELECT bits of absent memories at zero
-  if (NUM_MEMS < MAX_MEMS) begin : g_absent_select
-    logic unused_select;
-    assign unused_select = ^mbist.select[MAX_MEMS-1:NUM_MEMS];
-  end
+  assign selected        = mbist.select;
 
   // The lowest remaining memory is under test. Finishing it clears its bit.
   assign remaining_after = remaining & (remaining - 1'b1);
@@ -479,20 +473,15 @@ module mlb_mbist_seq
   // ==========================================================================
   // Register file side
   // ==========================================================================
-  for (genvar m = 0; m < MAX_MEMS; m++) begin : g_result
-    if (m < NUM_MEMS) begin : g_present
-      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'(results[m]);
-      assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = fail_counts[m];
-    end else begin : g_absent
-      assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]                     = RESULT_NOT_RUN;
-      assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = '0;
-    end
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_result
+    assign mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'(results[m]);
+    assign mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] = fail_counts[m];
   end
 
   assign mbist.done        = done;
   assign mbist.first_valid = first_valid;
   assign mbist.first_mem   = first_mem;
-  assign mbist.first_addr  = MAX_ADDR_WIDTH'(first_addr);
-  assign mbist.first_bits  = MAX_DATA_WIDTH'(first_bits);
+  assign mbist.first_addr  = first_addr;
+  assign mbist.first_bits  = first_bits;
 
 endmodule

@@ -360,7 +360,7 @@ module mlb_sn_regs
     end
   end
 
-  assign mbist.select     = MAX_MEMS'(select);
+  assign mbist.select     = select;
   assign mbist.background = background;
   assign mbist.repair_en  = repair_enable;
 
@@ -580,13 +580,13 @@ module mlb_sn_regs
   // A selected memory left at NOT_RUN means the run was stopped, which sets
   // neither pass nor fail. A run abandoned in the entry never started the
   // engine, whose results are still the previous run's.
-  logic [MAX_MEMS-1:0] memory_good;
-  logic [MAX_MEMS-1:0] memory_stopped;
-  logic                verdict_pass;
-  logic                verdict_stopped;
-  logic                records_stale;
+  logic [SELECT_WIDTH-1:0] memory_good;
+  logic [SELECT_WIDTH-1:0] memory_stopped;
+  logic                    verdict_pass;
+  logic                    verdict_stopped;
+  logic                    records_stale;
 
-  for (genvar m = 0; m < MAX_MEMS; m++) begin : g_verdict
+  for (genvar m = 0; m < SELECT_WIDTH; m++) begin : g_verdict
     mem_result_e result;
 
     assign result = mem_result_e'(mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH]);
@@ -678,9 +678,6 @@ module mlb_sn_regs
   logic [REG_DATA_WIDTH-1:0] read_word   [NUM_WORDS];
   logic [     NUM_WORDS-1:0] read_select;
   logic [REG_DATA_WIDTH-1:0] read_data;
-  logic [      MAX_MEMS-1:0] mem_present;
-
-  assign mem_present = MAX_MEMS'((1 << NUM_MEMS) - 1);
 
   always_comb begin
     for (int i = 0; i < NUM_WORDS; i++) begin
@@ -713,18 +710,19 @@ module mlb_sn_regs
     read_word[WORD_MBIST_CTRL][MC_SELECT_LSB+:SELECT_WIDTH]      = select;
     read_word[WORD_MBIST_CTRL][MC_BACKGROUND_LSB+:2]             = background;
     read_word[WORD_MBIST_CTRL][MC_REPAIR_EN]                     = repair_enable;
-    for (int m = 0; m < MAX_MEMS; m++) begin
-      if (mem_present[m]) begin
+    for (int m = 0; m < SELECT_WIDTH; m++) begin
+      if (MBIST_EN) begin
         read_word[WORD_MBIST_RESULT][m*RESULT_WIDTH+:RESULT_WIDTH] =
             mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH];
         read_word[WORD_MBIST_FAILS0+(m>>1)][(m&1)*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] =
             mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH];
       end
     end
-    read_word[WORD_MBIST_FIRST][MF_VALID]                                  = mbist.first_valid;
-    read_word[WORD_MBIST_FIRST][MF_MEM_LSB+:MEM_INDEX_WIDTH]               = mbist.first_mem;
-    read_word[WORD_MBIST_FIRST][MF_ADDR_LSB+:MAX_ADDR_WIDTH]               = mbist.first_addr;
-    {read_word[WORD_MBIST_FIRST_BITS1], read_word[WORD_MBIST_FIRST_BITS0]} = mbist.first_bits;
+    read_word[WORD_MBIST_FIRST][MF_VALID] = mbist.first_valid;
+    read_word[WORD_MBIST_FIRST][MF_MEM_LSB+:MEM_INDEX_WIDTH] = mbist.first_mem;
+    read_word[WORD_MBIST_FIRST][MF_ADDR_LSB+:MEM_ADDR_WIDTH] = mbist.first_addr;
+    {read_word[WORD_MBIST_FIRST_BITS1], read_word[WORD_MBIST_FIRST_BITS0]} =
+        (2 * REG_DATA_WIDTH)'(mbist.first_bits);
     for (int k = 0; k < MARCH_WORDS; k++) begin
       read_word[WORD_MARCH0+k] = march[k];
     end

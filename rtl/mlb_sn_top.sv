@@ -91,7 +91,11 @@ module mlb_sn_top
   mlb_sn_scan_if #(.BUS_WIDTH(BUS_WIDTH)) scan_if ();
   mlb_sn_cfg_if #(.CHANNEL_WIDTH(CHANNEL_WIDTH)) cfg_if ();
   mlb_sn_occ_if occ_if ();
-  mlb_mbist_if mbist_if ();
+  mlb_mbist_if #(
+    .NUM_MEMS  (NUM_MEMS),
+    .ADDR_WIDTH(MEM_ADDR_WIDTH),
+    .DATA_WIDTH(MEM_DATA_WIDTH)
+  ) mbist_if ();
   mlb_mbist_repair_if repair_if ();
 
   // ==========================================================================

@@ -16,15 +16,15 @@ module mlb_mbist_seq_chk
   // register file
   input logic                                     start,
   input logic                                     abort,
-  input logic [                     MAX_MEMS-1:0] select,
+  input logic [                     NUM_MEMS-1:0] select,
   input logic                                     repair_en,
   input logic                                     done,
-  input logic [        MAX_MEMS*RESULT_WIDTH-1:0] result,
+  input logic [        NUM_MEMS*RESULT_WIDTH-1:0] result,
   input logic                                     first_valid,
   input logic [              MEM_INDEX_WIDTH-1:0] first_mem,
-  input logic [               MAX_ADDR_WIDTH-1:0] first_addr,
-  input logic [               MAX_DATA_WIDTH-1:0] first_bits,
-  input logic [MAX_MEMS*MEM_FAIL_COUNT_WIDTH-1:0] fail_count,
+  input logic [                   ADDR_WIDTH-1:0] first_addr,
+  input logic [                   DATA_WIDTH-1:0] first_bits,
+  input logic [NUM_MEMS*MEM_FAIL_COUNT_WIDTH-1:0] fail_count,
 
   // memory requests and compares
   input logic [MEM_INDEX_WIDTH-1:0] mem_sel,
@@ -124,9 +124,13 @@ module mlb_mbist_seq_chk
   // ==========================================================================
   // Requests
   // ==========================================================================
+  logic [MAX_MEMS-1:0] select_slots;
+
+  assign select_slots = MAX_MEMS'(select);
+
   request_to_selected_memory :
   assert property (@(posedge clk) disable iff (!checking)
-    mem_en |-> 32'(mem_sel) < NUM_MEMS && select[mem_sel]);
+    mem_en |-> 32'(mem_sel) < NUM_MEMS && select_slots[mem_sel]);
 
   request_only_in_run :
   assert property (@(posedge clk) disable iff (!checking) mem_en |-> !idle);
@@ -183,8 +187,8 @@ module mlb_mbist_seq_chk
   first_fail_is_first_record :
   assert property (@(posedge clk) disable iff (!checking) $rose(
       first_valid
-  ) |-> ra_fail_valid && first_mem == ra_mem && first_addr == MAX_ADDR_WIDTH'(ra_fail_addr) &&
-      first_bits == MAX_DATA_WIDTH'(ra_fail_bits));
+  ) |-> ra_fail_valid && first_mem == ra_mem && first_addr == ra_fail_addr &&
+      first_bits == ra_fail_bits);
 
   first_fail_before_record :
   assert property (@(posedge clk) disable iff (!checking) ra_fail_valid |-> first_valid);
@@ -280,24 +284,17 @@ module mlb_mbist_seq_chk
       first_bits
   ));
 
-  for (genvar m = 0; m < MAX_MEMS; m++) begin : g_memory
-    if (m >= NUM_MEMS) begin : g_absent
-      absent_not_run :
-      assert property (@(posedge clk) disable iff (!checking)
-        result[m*RESULT_WIDTH+:RESULT_WIDTH] == RESULT_NOT_RUN
-        && fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] == '0);
-    end else begin : g_present
-      fail_count_saturates :
-      assert property (@(posedge clk) disable iff (!checking)
-        !(idle && start) |=> fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
-                             >= $past(
-          fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
-      ));
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_memory
+    fail_count_saturates :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(idle && start) |=> fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
+                           >= $past(
+        fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH]
+    ));
 
-      result_code_legal :
-      assert property (@(posedge clk) disable iff (!checking)
-        result[m*RESULT_WIDTH+:RESULT_WIDTH] <= RESULT_FAIL_AFTER_REPAIR);
-    end
+    result_code_legal :
+    assert property (@(posedge clk) disable iff (!checking)
+      result[m*RESULT_WIDTH+:RESULT_WIDTH] <= RESULT_FAIL_AFTER_REPAIR);
   end
 
 endmodule

@@ -4,7 +4,9 @@
 
 module mlb_sn_regs_chk
   import mlb_sn_pkg::*;
-(
+#(
+  parameter int unsigned NUM_MEMS = 2
+) (
   input logic clk,
   input logic rst_n,
 
@@ -427,6 +429,17 @@ module mlb_sn_regs_chk
   records_hidden_until_start :
   assert property (@(posedge clk) disable iff (!checking) record_read && records_hidden |-> rdata == '0);
 
+  for (genvar m = NUM_MEMS; m < MAX_MEMS; m++) begin : g_absent
+    absent_result_zero :
+    assert property (@(posedge clk) disable iff (!checking)
+      rd_req && addr == REG_MBIST_RESULT |-> rdata[m*RESULT_WIDTH+:RESULT_WIDTH] == RESULT_NOT_RUN);
+
+    absent_fail_count_zero :
+    assert property (@(posedge clk) disable iff (!checking)
+      rd_req && addr == REG_MBIST_FAILS0 + 7'(m >> 1)
+      |-> rdata[(m&1)*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] == '0);
+  end
+
   // ==========================================================================
   // Refusal rules
   // ==========================================================================
@@ -471,7 +484,9 @@ module mlb_sn_regs_chk
 
 endmodule
 
-bind mlb_sn_regs mlb_sn_regs_chk u_mlb_sn_regs_chk (
+bind mlb_sn_regs mlb_sn_regs_chk #(
+  .NUM_MEMS(NUM_MEMS)
+) u_mlb_sn_regs_chk (
   .clk                (clk),
   .rst_n              (rst_n),
   .quiesce_req        (quiesce_req),

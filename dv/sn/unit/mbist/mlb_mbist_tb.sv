@@ -79,7 +79,11 @@ module mlb_mbist_tb
   input logic                       couple_value
 );
 
-  mlb_mbist_if mbist_if ();
+  mlb_mbist_if #(
+    .NUM_MEMS  (NUM_MEMS),
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .DATA_WIDTH(DATA_WIDTH)
+  ) mbist_if ();
   mlb_sn_cfg_if cfg_if ();
 
   mlb_mbist_mem_if #(
@@ -113,17 +117,17 @@ module mlb_mbist_tb
 
   assign mbist_if.start = start;
   assign mbist_if.abort = abort;
-  assign mbist_if.select = select;
+  assign mbist_if.select = select[NUM_MEMS-1:0];
   assign mbist_if.background = background;
   assign mbist_if.repair_en = repair_en;
   assign mbist_if.march = march;
   assign done = mbist_if.done;
-  assign result = mbist_if.result;
+  assign result = (MAX_MEMS * RESULT_WIDTH)'(mbist_if.result);
   assign first_valid = mbist_if.first_valid;
   assign first_mem = mbist_if.first_mem;
-  assign first_addr = mbist_if.first_addr;
-  assign first_bits = mbist_if.first_bits;
-  assign fail_count = mbist_if.fail_count;
+  assign first_addr = MAX_ADDR_WIDTH'(mbist_if.first_addr);
+  assign first_bits = MAX_DATA_WIDTH'(mbist_if.first_bits);
+  assign fail_count = (MAX_MEMS * MEM_FAIL_COUNT_WIDTH)'(mbist_if.fail_count);
 
   assign ra_if.done = ra_done;
   assign ra_if.repairable = ra_repairable;
