@@ -8,10 +8,12 @@ module mlb_clock_gate (
   output logic clk_o
 );
 
+  // The test enable takes the enable too, which leaves the function as it
+  // is and needs no tie cell in every gate's module.
   ICGx1_ASAP7_75t_R u_icg (
     .GCLK(clk_o),
     .ENA (enable_i),
-    .SE  (1'b0),
+    .SE  (enable_i),
     .CLK (clk_i)
   );
 
