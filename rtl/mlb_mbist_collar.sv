@@ -30,8 +30,8 @@ module mlb_mbist_collar
   output logic [DATA_WIDTH-1:0] mem_wdata,
   input  logic [DATA_WIDTH-1:0] mem_rdata,
 
-  // compare result to the engine
-  output logic [DATA_WIDTH-1:0] fail_bits
+  // read data register, to the engine
+  output logic [DATA_WIDTH-1:0] read_data
 );
 
   localparam logic [MEM_INDEX_WIDTH-1:0] SELF = MEM_INDEX_WIDTH'(INDEX);
@@ -41,36 +41,31 @@ module mlb_mbist_collar
   end
 
   logic                  engine_en;
-  logic                  compare_hit;
-  logic [DATA_WIDTH-1:0] read_data;
+  logic [DATA_WIDTH-1:0] engine_wdata;
 
   // ==========================================================================
   // Request select
   // ==========================================================================
-  assign engine_en  = mem.en && (mem.sel == SELF);
+  assign engine_en = mem.en && (mem.sel == SELF);
+
+  for (genvar b = 0; b < DATA_WIDTH; b++) begin : g_wdata
+    assign engine_wdata[b] = mem.write_pattern[b%2];
+  end
 
   assign mem_en     = cfg.hold ? engine_en : func_en;
   assign mem_we     = cfg.hold ? mem.we : func_we;
   assign mem_addr   = cfg.hold ? mem.addr : func_addr;
-  assign mem_wdata  = cfg.hold ? mem.wdata : func_wdata;
+  assign mem_wdata  = cfg.hold ? engine_wdata : func_wdata;
   assign func_rdata = mem_rdata;
 
   // ==========================================================================
   // Read data register
   // ==========================================================================
-  // The register loads at every edge. Only the word taken READ_LATENCY edges
-  // after an engine read is compared, and an enable would cost a multiplexer
-  // per bit.
+  // The register loads at every edge. The engine compares only the word
+  // taken READ_LATENCY edges after one of its reads, and an enable would
+  // cost a multiplexer per bit.
   always_ff @(posedge clk) begin
     read_data <= mem_rdata;
   end
-
-  // ==========================================================================
-  // Compare
-  // ==========================================================================
-  // The failing bits leave unregistered and the engine registers the OR of
-  // all collars once. They are zero in reset, so that register needs none.
-  assign compare_hit = rst_n && mem.cmp_valid && (mem.cmp_sel == SELF);
-  assign fail_bits   = (read_data ^ mem.expected) & {DATA_WIDTH{compare_hit}};
 
 endmodule

@@ -17,13 +17,9 @@ module mlb_mbist_seq
         mlb_mbist_ra_if.seq  ra
 );
 
-  localparam int unsigned ELEMENT_INDEX_WIDTH = $clog2(NUM_ELEMENTS);
-
   // cycles from a request to its compare and to its fail record
   localparam int unsigned COMPARE_DEPTH = READ_LATENCY + 1;
   localparam int unsigned RECORD_DEPTH = READ_LATENCY + 2;
-
-  localparam logic [ELEMENT_INDEX_WIDTH-1:0] LAST_ELEMENT = ELEMENT_INDEX_WIDTH'(NUM_ELEMENTS - 1);
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -35,77 +31,90 @@ module mlb_mbist_seq
     SEQ_STOP
   } seq_state_e;
 
+  // background bits of the even and the odd bit positions
+  localparam int unsigned PATTERN_WIDTH = 2;
+
   // odd bit positions, for the column term of the backgrounds
-  function automatic logic [DATA_WIDTH-1:0] odd_bits();
-    for (int b = 0; b < DATA_WIDTH; b++) begin
+  function automatic logic [PATTERN_WIDTH-1:0] odd_bits();
+    for (int b = 0; b < PATTERN_WIDTH; b++) begin
       odd_bits[b] = 1'(b & 1);
     end
   endfunction
 
-  localparam logic [DATA_WIDTH-1:0] ODD_BITS = odd_bits();
-
-  // address steps between a read and its compare
-  localparam int unsigned LAG_WIDTH = $clog2(COMPARE_DEPTH + 1);
+  localparam logic [PATTERN_WIDTH-1:0] ODD_BITS = odd_bits();
 
   // result codes stored without their constant top bit
   localparam int unsigned CODE_WIDTH = $clog2(RESULT_FAIL_AFTER_REPAIR + 1);
 
-  seq_state_e                            state;
-  seq_state_e                            state_next;
+  seq_state_e                                            state;
+  seq_state_e                                            state_next;
 
-  logic       [            NUM_MEMS-1:0] selected;
-  logic       [            NUM_MEMS-1:0] remaining;
-  logic       [            NUM_MEMS-1:0] remaining_after;
-  logic       [            NUM_MEMS-1:0] current_hot;
-  logic       [     MEM_INDEX_WIDTH-1:0] current;
-  logic                                  verify;
-  logic                                  pass_failed;
+  logic       [            NUM_MEMS-1:0]                 selected;
+  logic       [            NUM_MEMS-1:0]                 remaining;
+  logic       [            NUM_MEMS-1:0]                 remaining_after;
+  logic       [            NUM_MEMS-1:0]                 current_hot;
+  logic       [     MEM_INDEX_WIDTH-1:0]                 current;
+  logic                                                  verify;
+  logic                                                  pass_failed;
 
-  logic       [ ELEMENT_INDEX_WIDTH-1:0] element;
-  logic       [      OP_COUNT_WIDTH-1:0] op;
-  logic       [          ADDR_WIDTH-1:0] index;
-  logic       [       ELEMENT_WIDTH-1:0] element_word;
-  logic       [      OP_COUNT_WIDTH-1:0] element_count;
-  logic                                  element_down;
-  logic       [            OP_WIDTH-1:0] element_op;
+  logic       [          ADDR_WIDTH-1:0]                 index;
+  logic       [          ADDR_WIDTH-1:0]                 index_next;
+  logic       [        NUM_ELEMENTS-1:0]                 element_hot;
+  logic       [             MAX_OPS-1:0]                 op_hot;
+  logic       [       ELEMENT_WIDTH-1:0]                 element_word;
+  logic       [      OP_COUNT_WIDTH-1:0]                 element_count;
+  logic                                                  element_down;
+  logic       [            OP_WIDTH-1:0]                 element_op;
 
-  logic                                  running;
-  logic                                  op_last;
-  logic                                  element_end;
-  logic                                  in_flight;
-  logic                                  repair_found;
-  logic                                  finish;
-  logic       [          CODE_WIDTH-1:0] finish_code;
-  logic                                  start_run;
-  logic                                  stop_last;
-  logic                                  row_term;
-  logic                                  col_term;
-  logic                                  flip;
-  logic       [          DATA_WIDTH-1:0] column_bits;
+  logic                                                  running;
+  logic                                                  op_last;
+  logic                                                  element_end;
+  logic                                                  in_flight;
+  logic                                                  repair_found;
+  logic                                                  finish;
+  logic       [          CODE_WIDTH-1:0]                 finish_code;
+  logic                                                  start_run;
+  logic                                                  stop_last;
+  logic                                                  row_term;
+  logic                                                  col_term;
+  logic                                                  flip;
+  logic       [       PATTERN_WIDTH-1:0]                 column_bits;
 
-  logic       [        RECORD_DEPTH-1:0] read_pipe;
-  logic       [       COMPARE_DEPTH-1:0] flip_pipe;
-  logic       [        RECORD_DEPTH-1:0] advance_pipe;
-  logic       [       COMPARE_DEPTH-1:0] down_pipe;
-  logic       [           LAG_WIDTH-1:0] lag;
-  logic       [          ADDR_WIDTH-1:0] compare_addr;
-  logic       [          DATA_WIDTH-1:0] compare_bits;
-  logic                                  compare_fail;
-  logic       [          ADDR_WIDTH-1:0] record_addr;
-  logic       [          DATA_WIDTH-1:0] record_bits;
-  logic                                  record_valid;
-  logic                                  record_counted;
-  logic       [            NUM_MEMS-1:0] saturated;
+  logic       [       COMPARE_DEPTH-1:0]                 read_pipe;
+  logic       [        RECORD_DEPTH-1:0]                 flight_pipe;
+  logic       [       COMPARE_DEPTH-1:0]                 flip_pipe;
+  logic       [          ADDR_WIDTH-1:0]                 request_addr;
+  logic       [       COMPARE_DEPTH-1:0][ADDR_WIDTH-1:0] addr_pipe;
+  logic       [          ADDR_WIDTH-1:0]                 compare_addr;
+  logic                                                  compare_valid;
+  logic       [            NUM_MEMS-1:0]                 compare_hot;
+  logic       [          DATA_WIDTH-1:0]                 compare_data;
+  logic       [       PATTERN_WIDTH-1:0]                 expected_pattern;
+  logic       [       PATTERN_WIDTH-1:0]                 compare_pattern;
+  logic       [          DATA_WIDTH-1:0]                 compare_bits;
+  logic                                                  compare_fail;
+  logic       [          ADDR_WIDTH-1:0]                 record_addr;
+  logic       [          DATA_WIDTH-1:0]                 record_bits;
+  logic                                                  record_valid;
+  logic                                                  record_counted;
 
-  logic                                  run_clear;
-  logic       [          CODE_WIDTH-1:0] results         [NUM_MEMS];
-  logic       [MEM_FAIL_COUNT_WIDTH-1:0] fail_counts     [NUM_MEMS];
-  logic                                  first_take;
-  logic                                  first_valid;
-  logic       [     MEM_INDEX_WIDTH-1:0] first_mem;
-  logic       [          ADDR_WIDTH-1:0] first_addr;
-  logic       [          DATA_WIDTH-1:0] first_bits;
-  logic                                  done;
+  logic                                                  run_clear;
+  logic       [            NUM_MEMS-1:0]                 count_hot;
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 count_selected;
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 count_next;
+  logic                                                  count_full;
+  logic                                                  count_step;
+  logic       [          CODE_WIDTH-1:0]                 result_next;
+  logic       [          CODE_WIDTH-1:0]                 results          [NUM_MEMS];
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 fail_counts      [NUM_MEMS];
+
+  logic                                                  first_clk;
+  logic                                                  first_take;
+  logic                                                  first_valid;
+  logic       [     MEM_INDEX_WIDTH-1:0]                 first_mem;
+  logic       [          ADDR_WIDTH-1:0]                 first_addr;
+  logic       [          DATA_WIDTH-1:0]                 first_bits;
+  logic                                                  done;
 
   // ==========================================================================
   // Memory under test
@@ -128,14 +137,28 @@ module mlb_mbist_seq
   // ==========================================================================
   // Program decode
   // ==========================================================================
-  assign element_word = mbist.march[element*ELEMENT_WIDTH+:ELEMENT_WIDTH];
+  // The element and the operation in it are one-hot, so each field is an
+  // AND-OR of the program bits.
+  always_comb begin
+    element_word = '0;
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      element_word = element_word | (mbist.march[e*ELEMENT_WIDTH+:ELEMENT_WIDTH] & {ELEMENT_WIDTH{element_hot[e]}});
+    end
+  end
+
   assign element_count = element_word[ELEMENT_COUNT_LSB+:OP_COUNT_WIDTH];
-  assign element_down = element_word[ELEMENT_DOWN];
-  assign element_op = element_word[op*OP_WIDTH+:OP_WIDTH];
+  assign element_down  = element_word[ELEMENT_DOWN];
+
+  always_comb begin
+    element_op = '0;
+    op_last    = 1'b0;
+    for (int k = 0; k < MAX_OPS; k++) begin
+      element_op = element_op | (element_word[k*OP_WIDTH+:OP_WIDTH] & {OP_WIDTH{op_hot[k]}});
+      op_last    = op_last || (op_hot[k] && element_count == OP_COUNT_WIDTH'(k + 1));
+    end
+  end
 
   assign running = (state == SEQ_RUN);
-  assign op_last = (OP_COUNT_WIDTH'(op + 1'b1) == element_count);
-  assign element_end = running && op_last && (&index);
 
   // ==========================================================================
   // Background
@@ -145,12 +168,12 @@ module mlb_mbist_seq
   assign row_term = (mbist.background == BG_CHECKERBOARD) || (mbist.background == BG_ROW_STRIPE);
   assign col_term = (mbist.background == BG_CHECKERBOARD) || (mbist.background == BG_COL_STRIPE);
   assign flip = element_op[OP_INVERSE] ^ (row_term && (index[0] ^ element_down));
-  assign column_bits = ODD_BITS & {DATA_WIDTH{col_term}};
+  assign column_bits = ODD_BITS & {PATTERN_WIDTH{col_term}};
 
   // ==========================================================================
   // Pass decisions
   // ==========================================================================
-  assign in_flight = (|read_pipe) || (|advance_pipe);
+  assign in_flight = |flight_pipe;
   assign repair_found = pass_failed && mbist.repair_en && ra.repairable;
   assign start_run = (state == SEQ_IDLE) && mbist.start;
   assign run_clear = !rst_n || start_run;
@@ -207,7 +230,7 @@ module mlb_mbist_seq
         if (mbist.abort) begin
           state_next = SEQ_STOP;
         end else if (element_end) begin
-          state_next = (element == LAST_ELEMENT) ? SEQ_DRAIN : SEQ_ELEMENT;
+          state_next = element_hot[NUM_ELEMENTS-1] ? SEQ_DRAIN : SEQ_ELEMENT;
         end
       end
 
@@ -287,23 +310,30 @@ module mlb_mbist_seq
   // Element, operation and address counters
   // ==========================================================================
   // The address counter always counts up. A down element reads it inverted,
-  // so the last address of every element wraps it back to zero.
+  // so the last address of every element wraps it back to zero. Its carry
+  // out is the end of the element.
+  always_comb begin
+    logic carry;
+    carry = running && op_last;
+    for (int i = 0; i < ADDR_WIDTH; i++) begin
+      index_next[i] = index[i] ^ carry;
+      carry         = carry && index[i];
+    end
+    element_end = carry;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      element <= '0;
-      op      <= '0;
-      index   <= '0;
-    end else if (state == SEQ_PASS) begin
-      element <= '0;
-      op      <= '0;
-      index   <= '0;
-    end else if (running) begin
-      op <= op_last ? '0 : op + 1'b1;
-      if (op_last) begin
-        index <= index + 1'b1;
+    if (!rst_n || state == SEQ_PASS) begin
+      element_hot <= NUM_ELEMENTS'(1);
+      op_hot      <= MAX_OPS'(1);
+      index       <= '0;
+    end else begin
+      index <= index_next;
+      if (running) begin
+        op_hot <= op_last ? MAX_OPS'(1) : op_hot << 1;
       end
       if (element_end) begin
-        element <= element + 1'b1;
+        element_hot <= element_hot << 1;
       end
     end
   end
@@ -311,59 +341,64 @@ module mlb_mbist_seq
   // ==========================================================================
   // Compare and record pipelines
   // ==========================================================================
+  // An operation is in flight from its request until its fail record while
+  // it is a read or ends an address.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pipe    <= '0;
-      advance_pipe <= '0;
+      read_pipe   <= '0;
+      flight_pipe <= '0;
     end else begin
-      read_pipe    <= RECORD_DEPTH'({read_pipe, running && !element_op[OP_WRITE]});
-      advance_pipe <= RECORD_DEPTH'({advance_pipe, running && op_last});
+      read_pipe   <= COMPARE_DEPTH'({read_pipe, running && !element_op[OP_WRITE]});
+      flight_pipe <= RECORD_DEPTH'({flight_pipe, running && (!element_op[OP_WRITE] || op_last)});
     end
   end
 
   always_ff @(posedge clk) begin
     flip_pipe <= COMPARE_DEPTH'({flip_pipe, flip});
-    down_pipe <= COMPARE_DEPTH'({down_pipe, element_down});
+    addr_pipe <= (COMPARE_DEPTH * ADDR_WIDTH)'({addr_pipe, request_addr});
   end
 
-  // The counter has stepped once for every advance since the read under
-  // compare, and a pass never starts with a read in flight.
-  always_comb begin
-    lag = '0;
-    for (int k = 0; k < COMPARE_DEPTH; k++) begin
-      lag = lag + LAG_WIDTH'(advance_pipe[k]);
-    end
-  end
-
-  assign compare_addr  = (index - ADDR_WIDTH'(lag)) ^ {ADDR_WIDTH{down_pipe[COMPARE_DEPTH-1]}};
+  assign compare_addr         = addr_pipe[COMPARE_DEPTH-1];
 
   // ==========================================================================
   // Memory requests
   // ==========================================================================
-  assign mem.sel       = current;
-  assign mem.en        = running;
-  assign mem.we        = element_op[OP_WRITE];
-  assign mem.addr      = index ^ {ADDR_WIDTH{element_down}};
-  assign mem.wdata     = {DATA_WIDTH{flip}} ^ column_bits;
-  assign mem.cmp_sel   = current;
-  assign mem.cmp_valid = read_pipe[COMPARE_DEPTH-1];
-  assign mem.expected  = {DATA_WIDTH{flip_pipe[COMPARE_DEPTH-1]}} ^ column_bits;
+  assign mem.sel              = current;
+  assign mem.en               = running;
+  assign mem.we               = element_op[OP_WRITE];
+  assign mem.addr             = request_addr;
+
+  assign request_addr         = index ^ {ADDR_WIDTH{element_down}};
+  assign mem.write_pattern    = {PATTERN_WIDTH{flip}} ^ column_bits;
+  assign mem.cmp_valid        = read_pipe[COMPARE_DEPTH-1];
+  assign mem.expected_pattern = expected_pattern;
+
+  assign expected_pattern     = {PATTERN_WIDTH{flip_pipe[COMPARE_DEPTH-1]}} ^ column_bits;
 
   // ==========================================================================
-  // Fail records
+  // Compare and fail records
   // ==========================================================================
-  // Only the collar under compare has non-zero bits, so an OR selects it.
+  // Only the collar under compare is taken, and neither it nor the expected
+  // word outside a compare and in reset, so the failing bits are zero there
+  // and the record bits need no reset of their own.
+  assign compare_valid        = rst_n && read_pipe[COMPARE_DEPTH-1];
+  assign compare_hot          = current_hot & {NUM_MEMS{compare_valid}};
+
   always_comb begin
-    compare_bits = '0;
+    compare_data = '0;
     for (int m = 0; m < NUM_MEMS; m++) begin
-      compare_bits = compare_bits | mem.fail_bits[m];
+      compare_data = compare_data | (mem.read_data[m] & {DATA_WIDTH{compare_hot[m]}});
     end
+  end
+
+  assign compare_pattern = expected_pattern & {PATTERN_WIDTH{compare_valid}};
+
+  for (genvar b = 0; b < DATA_WIDTH; b++) begin : g_compare
+    assign compare_bits[b] = compare_data[b] ^ compare_pattern[b%PATTERN_WIDTH];
   end
 
   assign compare_fail = |compare_bits;
 
-  // The collars hold their failing bits at zero in reset and when not
-  // comparing, so the record bits need no reset of their own.
   always_ff @(posedge clk) begin
     record_addr <= compare_addr;
     record_bits <= compare_bits;
@@ -401,28 +436,57 @@ module mlb_mbist_seq
   assign ra.restore     = mbist.repair_en && ((finish && pass_failed) || (stop_last && |remaining));
 
   // ==========================================================================
-  // Fail counts
+  // Fail counts and result codes
   // ==========================================================================
-  // Every memory adds its step into its own count as a carry, which is
-  // cheaper than a shared incrementer with a select and a hold per bit.
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_count
-    logic                            step;
-    logic [MEM_FAIL_COUNT_WIDTH-1:0] count;
+  // Only the memory under test counts or finishes, so one incrementer serves
+  // every memory. Each memory loads its count and code through its own clock
+  // gate. Its code is NOT_RUN until it finishes, so a count step loads that.
+  assign count_hot      = current_hot & {NUM_MEMS{!run_clear}};
 
-    assign saturated[m] = &count;
-    assign step         = record_counted && current_hot[m] && !saturated[m];
+  always_comb begin
+    count_selected = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      count_selected = count_selected | (fail_counts[m] & {MEM_FAIL_COUNT_WIDTH{count_hot[m]}});
+    end
+  end
+
+  always_comb begin
+    logic carry;
+    carry = !run_clear;
+    for (int i = 0; i < MEM_FAIL_COUNT_WIDTH; i++) begin
+      count_next[i] = count_selected[i] ^ carry;
+      carry         = carry && count_selected[i];
+    end
+    count_full = carry;
+  end
+
+  assign count_step  = record_counted && !count_full;
+  assign result_next = run_clear ? CODE_WIDTH'(RESULT_NOT_RUN) : finish_code;
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_memory
+    logic                            count_clk;
+    logic [MEM_FAIL_COUNT_WIDTH-1:0] count;
+    logic [          CODE_WIDTH-1:0] result;
+
+    mlb_clock_gate u_count_gate (
+      .clk_i   (clk),
+      .enable_i(run_clear || (current_hot[m] && count_step)),
+      .clk_o   (count_clk)
+    );
+
+
+    always_ff @(posedge count_clk) begin
+      count <= count_next;
+    end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count <= '0;
-      end else if (start_run) begin
-        count <= '0;
-      end else begin
-        count <= count + MEM_FAIL_COUNT_WIDTH'(step);
+      if (run_clear || (current_hot[m] && finish)) begin
+        result <= result_next;
       end
     end
 
     assign fail_counts[m] = count;
+    assign results[m]     = result;
   end
 
   // ==========================================================================
@@ -433,41 +497,23 @@ module mlb_mbist_seq
   // so loading them also clears them.
   assign first_take = compare_fail && !verify && !first_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+  mlb_clock_gate u_first_gate (
+    .clk_i   (clk),
+    .enable_i(run_clear || first_take),
+    .clk_o   (first_clk)
+  );
+
+  always_ff @(posedge first_clk) begin
+    if (!rst_n || start_run) begin
       first_valid <= 1'b0;
       first_mem   <= '0;
       first_addr  <= '0;
-    end else if (start_run) begin
-      first_valid <= 1'b0;
-      first_mem   <= '0;
-      first_addr  <= '0;
-    end else if (first_take) begin
+    end else begin
       first_valid <= 1'b1;
       first_mem   <= current;
       first_addr  <= compare_addr;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (run_clear || first_take) begin
-      first_bits <= compare_bits;
-    end
-  end
-
-  // ==========================================================================
-  // Result codes
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (!rst_n) begin
-        results[m] <= CODE_WIDTH'(RESULT_NOT_RUN);
-      end else if (start_run) begin
-        results[m] <= CODE_WIDTH'(RESULT_NOT_RUN);
-      end else if (finish && current_hot[m]) begin
-        results[m] <= finish_code;
-      end
-    end
+    first_bits <= compare_bits;
   end
 
   // ==========================================================================

@@ -285,7 +285,7 @@ module mlb_sn_top
         .mem_addr  (mem_addr[m*MEM_ADDR_WIDTH+:MEM_ADDR_WIDTH]),
         .mem_wdata (mem_wdata[m*MEM_DATA_WIDTH+:MEM_DATA_WIDTH]),
         .mem_rdata (mem_rdata[m*MEM_DATA_WIDTH+:MEM_DATA_WIDTH]),
-        .fail_bits (mem_if.fail_bits[m])
+        .read_data (mem_if.read_data[m])
       );
     end
 

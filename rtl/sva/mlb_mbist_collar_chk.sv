@@ -1,5 +1,5 @@
 // ============================================================================
-// mlb_mbist_collar_chk.sv : collar select, read pipeline and compare assertions
+// mlb_mbist_collar_chk.sv : collar select and read pipeline assertions
 // ============================================================================
 
 module mlb_mbist_collar_chk
@@ -19,11 +19,9 @@ module mlb_mbist_collar_chk
   input logic                       engine_en,
   input logic                       engine_we,
   input logic [     ADDR_WIDTH-1:0] engine_addr,
-  input logic [     DATA_WIDTH-1:0] engine_wdata,
+  input logic [                1:0] write_pattern,
   input logic [MEM_INDEX_WIDTH-1:0] cmp_sel,
   input logic                       cmp_valid,
-  input logic [     DATA_WIDTH-1:0] expected,
-  input logic [     DATA_WIDTH-1:0] fail_bits,
 
   // functional and memory sides
   input logic                  func_en,
@@ -60,9 +58,14 @@ module mlb_mbist_collar_chk
 
   localparam logic [MEM_INDEX_WIDTH-1:0] SELF = MEM_INDEX_WIDTH'(INDEX);
 
-  logic engine_hit;
-  logic engine_read;
-  logic compare_hit;
+  logic                  engine_hit;
+  logic                  engine_read;
+  logic                  compare_hit;
+  logic [DATA_WIDTH-1:0] engine_wdata;
+
+  for (genvar b = 0; b < DATA_WIDTH; b++) begin : g_wdata
+    assign engine_wdata[b] = write_pattern[b%2];
+  end
 
   assign engine_hit  = engine_en && engine_sel == SELF;
   assign engine_read = hold && engine_hit && !engine_we;
@@ -114,20 +117,6 @@ module mlb_mbist_collar_chk
   compare_after_read :
   assert property (@(posedge clk) disable iff (!checking) compare_hit |-> read_history[READ_LATENCY]);
 
-  // ==========================================================================
-  // Compare
-  // ==========================================================================
-  fail_bits_only_in_compare :
-  assert property (@(posedge clk) disable iff (!checking) fail_bits != '0 |-> compare_hit);
-
-  fail_bits_value :
-  assert property (@(posedge clk) disable iff (!checking)
-    compare_hit |-> fail_bits == (read_data ^ expected));
-
-  // the engine's record register takes no reset of its own
-  fail_bits_zero_in_reset :
-  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> fail_bits == '0);
-
 endmodule
 
 bind mlb_mbist_collar mlb_mbist_collar_chk #(
@@ -136,27 +125,25 @@ bind mlb_mbist_collar mlb_mbist_collar_chk #(
   .DATA_WIDTH  (DATA_WIDTH),
   .READ_LATENCY(READ_LATENCY)
 ) u_mlb_mbist_collar_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .hold        (cfg.hold),
-  .engine_sel  (mem.sel),
-  .engine_en   (mem.en),
-  .engine_we   (mem.we),
-  .engine_addr (mem.addr),
-  .engine_wdata(mem.wdata),
-  .cmp_sel     (mem.cmp_sel),
-  .cmp_valid   (mem.cmp_valid),
-  .expected    (mem.expected),
-  .fail_bits   (fail_bits),
-  .func_en     (func_en),
-  .func_we     (func_we),
-  .func_addr   (func_addr),
-  .func_wdata  (func_wdata),
-  .func_rdata  (func_rdata),
-  .mem_en      (mem_en),
-  .mem_we      (mem_we),
-  .mem_addr    (mem_addr),
-  .mem_wdata   (mem_wdata),
-  .mem_rdata   (mem_rdata),
-  .read_data   (read_data)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .hold         (cfg.hold),
+  .engine_sel   (mem.sel),
+  .engine_en    (mem.en),
+  .engine_we    (mem.we),
+  .engine_addr  (mem.addr),
+  .write_pattern(mem.write_pattern),
+  .cmp_sel      (mem.cmp_sel),
+  .cmp_valid    (mem.cmp_valid),
+  .func_en      (func_en),
+  .func_we      (func_we),
+  .func_addr    (func_addr),
+  .func_wdata   (func_wdata),
+  .func_rdata   (func_rdata),
+  .mem_en       (mem_en),
+  .mem_we       (mem_we),
+  .mem_addr     (mem_addr),
+  .mem_wdata    (mem_wdata),
+  .mem_rdata    (mem_rdata),
+  .read_data    (read_data)
 );

@@ -33,6 +33,9 @@ module mlb_mbist_seq_chk
   input logic [     ADDR_WIDTH-1:0] mem_addr,
   input logic [MEM_INDEX_WIDTH-1:0] cmp_sel,
   input logic                       cmp_valid,
+  input logic [                1:0] expected_pattern,
+  input logic [     DATA_WIDTH-1:0] read_data       [NUM_MEMS],
+  input logic [     DATA_WIDTH-1:0] compare_bits,
 
   // analysis
   input logic                       ra_pass_start,
@@ -165,6 +168,31 @@ module mlb_mbist_seq_chk
   read_reaches_compare :
   assert property (@(posedge clk) disable iff (!checking)
     mem_en && !mem_we |-> ##COMPARE_DEPTH cmp_valid);
+
+  // failing bits of the read data register under compare
+  logic [DATA_WIDTH-1:0] compare_word;
+
+  always_comb begin
+    compare_word = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (32'(cmp_sel) == m) begin
+        compare_word = read_data[m];
+      end
+    end
+    for (int b = 0; b < DATA_WIDTH; b++) begin
+      compare_word[b] = compare_word[b] ^ expected_pattern[b%2];
+    end
+  end
+
+  fail_bits_only_in_compare :
+  assert property (@(posedge clk) disable iff (!checking) compare_bits != '0 |-> cmp_valid);
+
+  fail_bits_value :
+  assert property (@(posedge clk) disable iff (!checking) cmp_valid |-> compare_bits == compare_word);
+
+  // the record register takes no reset of its own
+  fail_bits_zero_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> compare_bits == '0);
 
   record_follows_compare :
   assert property (@(posedge clk) disable iff (!checking) record_valid |-> $past(cmp_valid));
@@ -305,45 +333,48 @@ bind mlb_mbist_seq mlb_mbist_seq_chk #(
   .DATA_WIDTH  (DATA_WIDTH),
   .READ_LATENCY(READ_LATENCY)
 ) u_mlb_mbist_seq_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .start        (mbist.start),
-  .abort        (mbist.abort),
-  .select       (mbist.select),
-  .repair_en    (mbist.repair_en),
-  .done         (mbist.done),
-  .result       (mbist.result),
-  .first_valid  (mbist.first_valid),
-  .first_mem    (mbist.first_mem),
-  .first_addr   (mbist.first_addr),
-  .first_bits   (mbist.first_bits),
-  .fail_count   (mbist.fail_count),
-  .mem_sel      (mem.sel),
-  .mem_en       (mem.en),
-  .mem_we       (mem.we),
-  .mem_addr     (mem.addr),
-  .cmp_sel      (mem.cmp_sel),
-  .cmp_valid    (mem.cmp_valid),
-  .ra_pass_start(ra.pass_start),
-  .ra_pass_end  (ra.pass_end),
-  .ra_mem       (ra.mem),
-  .ra_fail_valid(ra.fail_valid),
-  .ra_fail_addr (ra.fail_addr),
-  .ra_fail_bits (ra.fail_bits),
-  .ra_done      (ra.done),
-  .ra_repairable(ra.repairable),
-  .ra_clear     (ra.clear),
-  .ra_load      (ra.load),
-  .ra_commit    (ra.commit),
-  .ra_restore   (ra.restore),
-  .idle         (state == SEQ_IDLE),
-  .pass_begin   (state == SEQ_PASS),
-  .in_flight    (in_flight),
-  .verify       (verify),
-  .compare_fail (compare_fail),
-  .record_valid (record_valid),
-  .element_count(element_count),
-  .finish       (finish),
-  .pass_failed  (pass_failed),
-  .stop_last    (stop_last)
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .start           (mbist.start),
+  .abort           (mbist.abort),
+  .select          (mbist.select),
+  .repair_en       (mbist.repair_en),
+  .done            (mbist.done),
+  .result          (mbist.result),
+  .first_valid     (mbist.first_valid),
+  .first_mem       (mbist.first_mem),
+  .first_addr      (mbist.first_addr),
+  .first_bits      (mbist.first_bits),
+  .fail_count      (mbist.fail_count),
+  .mem_sel         (mem.sel),
+  .mem_en          (mem.en),
+  .mem_we          (mem.we),
+  .mem_addr        (mem.addr),
+  .cmp_sel         (mem.cmp_sel),
+  .cmp_valid       (mem.cmp_valid),
+  .expected_pattern(mem.expected_pattern),
+  .read_data       (mem.read_data),
+  .compare_bits    (compare_bits),
+  .ra_pass_start   (ra.pass_start),
+  .ra_pass_end     (ra.pass_end),
+  .ra_mem          (ra.mem),
+  .ra_fail_valid   (ra.fail_valid),
+  .ra_fail_addr    (ra.fail_addr),
+  .ra_fail_bits    (ra.fail_bits),
+  .ra_done         (ra.done),
+  .ra_repairable   (ra.repairable),
+  .ra_clear        (ra.clear),
+  .ra_load         (ra.load),
+  .ra_commit       (ra.commit),
+  .ra_restore      (ra.restore),
+  .idle            (state == SEQ_IDLE),
+  .pass_begin      (state == SEQ_PASS),
+  .in_flight       (in_flight),
+  .verify          (verify),
+  .compare_fail    (compare_fail),
+  .record_valid    (record_valid),
+  .element_count   (element_count),
+  .finish          (finish),
+  .pass_failed     (pass_failed),
+  .stop_last       (stop_last)
 );

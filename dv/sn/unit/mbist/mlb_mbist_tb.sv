@@ -100,55 +100,57 @@ module mlb_mbist_tb
   // ==========================================================================
   // Register file and analysis stand-ins
   // ==========================================================================
-  assign cfg_if.hold = hold;
-  assign cfg_if.scan_active = 1'b0;
-  assign cfg_if.scan_enabled = 1'b0;
-  assign cfg_if.clear = 1'b0;
-  assign cfg_if.mode = 1'b0;
-  assign cfg_if.settle = '0;
-  assign cfg_if.slice_offset = '0;
-  assign cfg_if.busy = 1'b0;
-  assign cfg_if.fail_event = 1'b0;
+  assign cfg_if.hold          = hold;
+  assign cfg_if.scan_active   = 1'b0;
+  assign cfg_if.scan_enabled  = 1'b0;
+  assign cfg_if.clear         = 1'b0;
+  assign cfg_if.mode          = 1'b0;
+  assign cfg_if.settle        = '0;
+  assign cfg_if.slice_offset  = '0;
+  assign cfg_if.busy          = 1'b0;
+  assign cfg_if.fail_event    = 1'b0;
   assign cfg_if.overrun_event = 1'b0;
-  assign cfg_if.packets = '0;
-  assign cfg_if.fail_count = '0;
-  assign cfg_if.first_fail = '0;
+  assign cfg_if.packets       = '0;
+  assign cfg_if.fail_count    = '0;
+  assign cfg_if.first_fail    = '0;
   assign cfg_if.fail_channels = '0;
 
-  assign mbist_if.start = start;
-  assign mbist_if.abort = abort;
-  assign mbist_if.select = select[NUM_MEMS-1:0];
-  assign mbist_if.background = background;
-  assign mbist_if.repair_en = repair_en;
-  assign mbist_if.march = march;
-  assign done = mbist_if.done;
-  assign result = (MAX_MEMS * RESULT_WIDTH)'(mbist_if.result);
-  assign first_valid = mbist_if.first_valid;
-  assign first_mem = mbist_if.first_mem;
-  assign first_addr = MAX_ADDR_WIDTH'(mbist_if.first_addr);
-  assign first_bits = MAX_DATA_WIDTH'(mbist_if.first_bits);
-  assign fail_count = (MAX_MEMS * MEM_FAIL_COUNT_WIDTH)'(mbist_if.fail_count);
+  assign mbist_if.start       = start;
+  assign mbist_if.abort       = abort;
+  assign mbist_if.select      = select[NUM_MEMS-1:0];
+  assign mbist_if.background  = background;
+  assign mbist_if.repair_en   = repair_en;
+  assign mbist_if.march       = march;
+  assign done                 = mbist_if.done;
+  assign result               = (MAX_MEMS * RESULT_WIDTH)'(mbist_if.result);
+  assign first_valid          = mbist_if.first_valid;
+  assign first_mem            = mbist_if.first_mem;
+  assign first_addr           = MAX_ADDR_WIDTH'(mbist_if.first_addr);
+  assign first_bits           = MAX_DATA_WIDTH'(mbist_if.first_bits);
+  assign fail_count           = (MAX_MEMS * MEM_FAIL_COUNT_WIDTH)'(mbist_if.fail_count);
 
-  assign ra_if.done = ra_done;
-  assign ra_if.repairable = ra_repairable;
-  assign ra_if.row_enable = '0;
-  assign ra_if.row_addr = '{default: '0};
-  assign ra_if.col_enable = '0;
-  assign ra_if.col_index = '{default: '0};
-  assign ra_pass_start = ra_if.pass_start;
-  assign ra_pass_end = ra_if.pass_end;
-  assign ra_mem = ra_if.mem;
-  assign ra_fail_valid = ra_if.fail_valid;
-  assign ra_fail_addr = ra_if.fail_addr;
-  assign ra_fail_bits = ra_if.fail_bits;
-  assign ra_clear = ra_if.clear;
-  assign ra_load = ra_if.load;
-  assign ra_commit = ra_if.commit;
-  assign ra_restore = ra_if.restore;
+  assign ra_if.done           = ra_done;
+  assign ra_if.repairable     = ra_repairable;
+  assign ra_if.row_enable     = '0;
+  assign ra_if.row_addr       = '{default: '0};
+  assign ra_if.col_enable     = '0;
+  assign ra_if.col_index      = '{default: '0};
+  assign ra_pass_start        = ra_if.pass_start;
+  assign ra_pass_end          = ra_if.pass_end;
+  assign ra_mem               = ra_if.mem;
+  assign ra_fail_valid        = ra_if.fail_valid;
+  assign ra_fail_addr         = ra_if.fail_addr;
+  assign ra_fail_bits         = ra_if.fail_bits;
+  assign ra_clear             = ra_if.clear;
+  assign ra_load              = ra_if.load;
+  assign ra_commit            = ra_if.commit;
+  assign ra_restore           = ra_if.restore;
 
-  assign cmp_valid = mem_if.cmp_valid;
-  assign cmp_sel = mem_if.cmp_sel;
-  assign expected = mem_if.expected;
+  assign cmp_valid            = mem_if.cmp_valid;
+  assign cmp_sel              = mem_if.cmp_sel;
+  for (genvar b = 0; b < DATA_WIDTH; b++) begin : g_expected
+    assign expected[b] = mem_if.expected_pattern[b%2];
+  end
 
   // one flag for the testbench to poll every cycle
   assign activity = (|mem_en) || ra_pass_start || ra_pass_end || ra_fail_valid || ra_clear
@@ -194,7 +196,7 @@ module mlb_mbist_tb
       .mem_addr  (mem_addr[m*ADDR_WIDTH+:ADDR_WIDTH]),
       .mem_wdata (mem_wdata[m*DATA_WIDTH+:DATA_WIDTH]),
       .mem_rdata (mem_rdata[m*DATA_WIDTH+:DATA_WIDTH]),
-      .fail_bits (mem_if.fail_bits[m])
+      .read_data (mem_if.read_data[m])
     );
 
     mlb_mbist_tb_mem #(

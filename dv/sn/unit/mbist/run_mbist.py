@@ -23,6 +23,7 @@ SOURCES = [
     "rtl/mlb_mbist_if.sv",
     "rtl/mlb_mbist_mem_if.sv",
     "rtl/mlb_mbist_ra_if.sv",
+    "rtl/mlb_clock_gate.sv",
     "rtl/mlb_mbist_seq.sv",
     "rtl/mlb_mbist_collar.sv",
     "rtl/sva/mlb_mbist_seq_chk.sv",
