@@ -21,81 +21,80 @@ module mlb_sn_link
   localparam int unsigned HEADER_WORDS = (BUS_WIDTH < HEADER_WIDTH) ? HEADER_WIDTH / BUS_WIDTH : 1;
   localparam int unsigned DATA_WORDS = REG_DATA_WIDTH / BUS_WIDTH;
   localparam int unsigned DATA_INDEX_WIDTH = (DATA_WORDS > 1) ? $clog2(DATA_WORDS) : 1;
+  localparam int unsigned STATUS_BIT = $clog2(DATA_WORDS);
 
   // Field offsets in the word that completes the header. At BUS_WIDTH 8
   // that is the second word, which carries header bits 15:8.
   localparam int unsigned UPPER_SHIFT = (HEADER_WORDS - 1) * BUS_WIDTH;
   localparam int unsigned TYPE_LSB = HEADER_TYPE_LSB - UPPER_SHIFT;
   localparam int unsigned NODE_LSB = HEADER_NODE_LSB - UPPER_SHIFT;
+  localparam int unsigned READ_BIT = TYPE_LSB + 1;
 
-  typedef enum logic [2:0] {
-    LINK_BLOCK,
-    LINK_IDLE,
-    LINK_HEADER,
-    LINK_WRITE_DATA,
-    LINK_WRITE_STATUS,
-    LINK_READ_DATA,
-    LINK_READ_STATUS,
-    LINK_PAYLOAD
-  } link_state_e;
-
-  link_state_e                                         state;
-  link_state_e                                         state_next;
-  link_state_e                                         header_state;
-  logic        [PACKET_WORDS_WIDTH-1:0]                index;
-  logic        [PACKET_WORDS_WIDTH-1:0]                index_next;
-  logic        [PACKET_WORDS_WIDTH-1:0]                index_carry;
-  logic        [    REG_ADDR_WIDTH-1:0]                addr;
-  logic                                                capture;
-  logic                                                read_request;
-  logic                                                read_refused;
-  logic        [        DATA_WORDS-1:0][BUS_WIDTH-1:0] data;
+  logic                                         blocked;
+  logic                                         header_open;
+  logic                                         request_open;
+  logic                                         payload_open;
+  logic                                         read_packet;
+  logic [PACKET_WORDS_WIDTH-1:0]                index;
+  logic [PACKET_WORDS_WIDTH-1:0]                index_next;
+  logic [    REG_ADDR_WIDTH-1:0]                addr;
+  logic                                         capture;
+  logic                                         read_request;
+  logic                                         read_refused;
+  logic [        DATA_WORDS-1:0][BUS_WIDTH-1:0] data;
 
   // ==========================================================================
   // Word classes
   // ==========================================================================
-  logic                                                start_word;
-  logic                                                next_word;
-  logic                                                header_last;
-  logic                                                write_data_word;
-  logic                                                read_data_word;
-  logic                                                status_word;
-  logic                                                payload_word;
-  logic                                                data_last;
-  logic                                                payload_last;
+  logic                                         start_word;
+  logic                                         next_word;
+  logic                                         header_last;
+  logic                                         status_slot;
+  logic                                         write_data_word;
+  logic                                         read_data_word;
+  logic                                         status_word;
+  logic                                         payload_word;
+  logic                                         payload_last;
+  logic [        DATA_WORDS-1:0]                word_here;
 
   assign start_word      = bus.valid && bus.sop;
-  assign next_word       = bus.valid && !bus.sop;
+  assign next_word       = bus.valid && !bus.sop && !blocked;
 
-  assign write_data_word = next_word && (state == LINK_WRITE_DATA);
-  assign read_data_word  = next_word && (state == LINK_READ_DATA);
-  assign status_word     = next_word && (state == LINK_WRITE_STATUS || state == LINK_READ_STATUS);
-  assign payload_word    = next_word && (state == LINK_PAYLOAD);
+  // The index counts the words after the header, so it reaches DATA_WORDS
+  // with the status word of a WRITE or READ.
+  assign status_slot     = index[STATUS_BIT];
+  assign write_data_word = next_word && request_open && !read_packet && !status_slot;
+  assign read_data_word  = next_word && request_open && read_packet && !status_slot;
+  assign status_word     = next_word && request_open && status_slot;
+  assign payload_word    = next_word && payload_open;
 
   if (HEADER_WORDS > 1) begin : g_header_two_words
-    assign header_last = next_word && (state == LINK_HEADER);
+    assign header_last = next_word && header_open;
   end else begin : g_header_one_word
+    assign header_open = 1'b0;
     assign header_last = start_word;
   end
 
-  if (DATA_WORDS > 1) begin : g_data_words
-    assign data_last = &index[DATA_INDEX_WIDTH-1:0];
-  end else begin : g_data_word
-    assign data_last = 1'b1;
+  if (DATA_WORDS > 1) begin : g_data_index
+    for (genvar k = 0; k < DATA_WORDS; k++) begin : g_word
+      assign word_here[k] = (index[DATA_INDEX_WIDTH-1:0] == DATA_INDEX_WIDTH'(k));
+    end
+  end else begin : g_data_index_zero
+    assign word_here = 1'b1;
   end
 
-  // ripple increment
-  always_comb begin
+  // carry into each bit of a ripple increment
+  function automatic logic [PACKET_WORDS_WIDTH-1:0] carries(logic [PACKET_WORDS_WIDTH-1:0] value);
     logic carry;
     carry = 1'b1;
     for (int unsigned i = 0; i < PACKET_WORDS_WIDTH; i++) begin
-      index_carry[i] = carry;
-      carry          = carry && index[i];
+      carries[i] = carry;
+      carry      = carry && value[i];
     end
-  end
+  endfunction
 
-  assign index_next   = index ^ index_carry;
-  assign payload_last = (index_next == ctl.packet_words);
+  assign index_next   = index ^ carries(index);
+  assign payload_last = ((index ^ ctl.packet_words) == carries(index));
 
   // ==========================================================================
   // Header decode
@@ -105,58 +104,63 @@ module mlb_sn_link
   logic                             addressed;
   logic                             take_write;
   logic                             take_read;
+  logic                             take_scan;
 
   assign header_type = packet_type_e'(bus.data[TYPE_LSB+:TYPE_WIDTH]);
   assign header_node = bus.data[NODE_LSB+:NODE_ID_WIDTH];
   assign addressed   = (header_node == node_id);
   assign take_write  = (header_type == PKT_WRITE) && (addressed || header_node == NODE_BROADCAST);
   assign take_read   = (header_type == PKT_READ) && addressed;
-
-  always_comb begin
-    if (take_write) begin
-      header_state = LINK_WRITE_DATA;
-    end else if (take_read) begin
-      header_state = LINK_READ_DATA;
-    end else if (header_type == PKT_SCAN) begin
-      header_state = LINK_PAYLOAD;
-    end else begin
-      header_state = LINK_IDLE;
-    end
-  end
+  assign take_scan   = (header_type == PKT_SCAN);
 
   // ==========================================================================
   // Framing
   // ==========================================================================
-  // A start of packet restarts framing in every state, which drops a packet
-  // that is still incomplete.
-  always_comb begin
-    state_next = state;
-    if (start_word) begin
-      state_next = (HEADER_WORDS > 1) ? LINK_HEADER : header_state;
-    end else if (next_word) begin
-      unique case (state)
-        LINK_HEADER:                         state_next = header_state;
-        LINK_WRITE_DATA:                     if (data_last) state_next = LINK_WRITE_STATUS;
-        LINK_READ_DATA:                      if (data_last) state_next = LINK_READ_STATUS;
-        LINK_WRITE_STATUS, LINK_READ_STATUS: state_next = LINK_IDLE;
-        LINK_PAYLOAD:                        if (payload_last) state_next = LINK_IDLE;
-        default:                             state_next = state;
-      endcase
+  // Framing moves only with valid words. A start of packet restarts it in
+  // every state, which drops a packet that is still incomplete. The packet
+  // flags and the index are left unknown until the first start of packet,
+  // because every word class waits for it.
+  logic word_clk;
+
+  mlb_clock_gate u_word_gate (
+    .clk_i   (clk),
+    .enable_i(bus.valid || !rst_n),
+    .clk_o   (word_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    blocked <= !rst_n || (blocked && !bus.sop);
+    index   <= (bus.sop || header_open) ? '0 : index_next;
+
+    if (bus.sop) begin
+      request_open <= (HEADER_WORDS == 1) && (take_write || take_read);
+      payload_open <= (HEADER_WORDS == 1) && take_scan;
+    end else if (header_open) begin
+      request_open <= take_write || take_read;
+      payload_open <= take_scan;
+    end else begin
+      if (status_slot) begin
+        request_open <= 1'b0;
+      end
+      if (payload_last) begin
+        payload_open <= 1'b0;
+      end
+    end
+  end
+
+  if (HEADER_WORDS > 1) begin : g_header_flag
+    always_ff @(posedge word_clk) begin
+      header_open <= bus.sop;
+      if (header_open) begin
+        read_packet <= bus.data[READ_BIT];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state        <= LINK_BLOCK;
-      index        <= '0;
       read_request <= 1'b0;
     end else begin
-      state <= state_next;
-      if (start_word) begin
-        index <= '0;
-      end else if (write_data_word || read_data_word || payload_word) begin
-        index <= index_next;
-      end
       read_request <= header_last && take_read;
     end
   end
@@ -164,30 +168,55 @@ module mlb_sn_link
   // ==========================================================================
   // Request fields
   // ==========================================================================
-  // One register holds the WRITE data or the READ snapshot, whichever the
-  // current packet needs.
-  always_ff @(posedge clk) begin
-    if (start_word) begin
-      capture <= bus.data[HEADER_CAPTURE];
-      addr    <= bus.data[HEADER_REG_LSB+:REG_ADDR_WIDTH];
-    end
-    if (read_request) begin
-      read_refused <= ctl.refused;
+  logic header_clk;
+
+  mlb_clock_gate u_header_gate (
+    .clk_i   (clk),
+    .enable_i(start_word),
+    .clk_o   (header_clk)
+  );
+
+  always_ff @(posedge header_clk) begin
+    capture <= bus.data[HEADER_CAPTURE];
+    addr    <= bus.data[HEADER_REG_LSB+:REG_ADDR_WIDTH];
+  end
+
+  // WRITE and READ differ in the upper type bit alone
+  if (HEADER_WORDS == 1) begin : g_type_first
+    always_ff @(posedge header_clk) begin
+      read_packet <= bus.data[READ_BIT];
     end
   end
 
+  // One register holds the WRITE data or the READ snapshot, whichever the
+  // current packet needs. Each word has its own gate, which opens for the
+  // READ request and for its own WRITE data word.
   for (genvar k = 0; k < DATA_WORDS; k++) begin : g_data
-    always_ff @(posedge clk) begin
-      if (read_request) begin
-        data[k] <= ctl.rdata[k*BUS_WIDTH+:BUS_WIDTH];
-      end else if (write_data_word && index[DATA_INDEX_WIDTH-1:0] == DATA_INDEX_WIDTH'(k)) begin
-        data[k] <= bus.data;
+    logic                 data_clk;
+    logic [BUS_WIDTH-1:0] word;
+
+    mlb_clock_gate u_data_gate (
+      .clk_i   (clk),
+      .enable_i(read_request || (write_data_word && word_here[k])),
+      .clk_o   (data_clk)
+    );
+
+    always_ff @(posedge data_clk) begin
+      word <= read_request ? ctl.rdata[k*BUS_WIDTH+:BUS_WIDTH] : bus.data;
+    end
+
+    assign data[k] = word;
+
+    // only the READ request matters to the refusal
+    if (k == DATA_WORDS - 1) begin : g_refused
+      always_ff @(posedge data_clk) begin
+        read_refused <= ctl.refused;
       end
     end
   end
 
   assign ctl.rd_req      = read_request;
-  assign ctl.wr_req      = next_word && (state == LINK_WRITE_STATUS);
+  assign ctl.wr_req      = status_word && !read_packet;
   assign ctl.addr        = addr;
   assign ctl.wdata       = data;
   assign ctl.overflow    = start_word && bus.mark;
@@ -195,7 +224,7 @@ module mlb_sn_link
   // ==========================================================================
   // Scan payload
   // ==========================================================================
-  assign scan.start      = header_last && (header_type == PKT_SCAN);
+  assign scan.start      = header_last && take_scan;
   assign scan.capture    = (HEADER_WORDS == 1 && bus.sop) ? bus.data[HEADER_CAPTURE] : capture;
   assign scan.word_valid = payload_word;
   assign scan.last       = payload_word && payload_last;
@@ -205,25 +234,20 @@ module mlb_sn_link
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  logic [BUS_WIDTH-1:0] held_word;
-  logic [BUS_WIDTH-1:0] read_word;
+  // The first READ data word can arrive in the cycle of the request itself.
+  // The scan host's mask is zero outside payload words, so it only has to
+  // clear the bus word.
   logic [BUS_WIDTH-1:0] out_word;
   logic                 refused_bit;
 
-  if (DATA_WORDS > 1) begin : g_held_words
-    assign held_word = data[index[DATA_INDEX_WIDTH-1:0]];
-  end else begin : g_held_word
-    assign held_word = data[0];
-  end
-
-  // the first data word can arrive in the cycle of the request itself
-  assign read_word   = read_request ? ctl.rdata[BUS_WIDTH-1:0] : held_word;
-  assign refused_bit = (state == LINK_READ_STATUS) ? read_refused : ctl.refused;
+  assign refused_bit = read_packet ? read_refused : ctl.refused;
 
   always_comb begin
-    out_word = (bus.data & ~scan.unload_mask) | (scan.unload_bits & scan.unload_mask);
-    if (read_data_word) begin
-      out_word = read_word;
+    out_word = (scan.unload_bits & scan.unload_mask)
+        | (bus.data & ~(scan.unload_mask | {BUS_WIDTH{read_data_word}}))
+        | ({BUS_WIDTH{read_data_word && read_request}} & ctl.rdata[BUS_WIDTH-1:0]);
+    for (int unsigned k = 0; k < DATA_WORDS; k++) begin
+      out_word |= {BUS_WIDTH{read_data_word && !read_request && word_here[k]}} & data[k];
     end
     if (status_word) begin
       out_word[STATUS_TAKEN]   = 1'b1;
@@ -236,7 +260,7 @@ module mlb_sn_link
       sn_out_valid <= 1'b0;
       sn_out_sop   <= 1'b0;
     end else begin
-      sn_out_valid <= bus.valid && (bus.sop || state != LINK_BLOCK);
+      sn_out_valid <= bus.valid && (bus.sop || !blocked);
       sn_out_sop   <= bus.sop;
     end
   end

@@ -42,7 +42,11 @@ module mlb_sn_link_chk
   input logic [BUS_WIDTH-1:0] out_data,
 
   // link state
-  input logic [                   2:0] link_state,
+  input logic                          link_blocked,
+  input logic                          link_header_open,
+  input logic                          link_request_open,
+  input logic                          link_payload_open,
+  input logic                          link_read_packet,
   input logic [PACKET_WORDS_WIDTH-1:0] link_index,
   input logic [    REG_DATA_WIDTH-1:0] link_data,
   input logic                          link_read_refused,
@@ -279,19 +283,21 @@ module mlb_sn_link_chk
   // ==========================================================================
   // Link state against the reference framing
   // ==========================================================================
-  // link_state_e values in declaration order
-  localparam logic [2:0] STATE_BLOCK = 3'd0;
-  localparam logic [2:0] STATE_HEADER = 3'd2;
-  localparam logic [2:0] STATE_WRITE_DATA = 3'd3;
-  localparam logic [2:0] STATE_WRITE_STATUS = 3'd4;
-  localparam logic [2:0] STATE_READ_DATA = 3'd5;
-  localparam logic [2:0] STATE_READ_STATUS = 3'd6;
-  localparam logic [2:0] STATE_PAYLOAD = 3'd7;
+  // The link frames with packet flags and its index, which reaches
+  // DATA_WORDS with the status word. The flags mean nothing while blocked.
+  localparam int unsigned STATUS_BIT = $clog2(DATA_WORDS);
   localparam logic [POSITION_WIDTH-1:0] DATA_FIRST = POSITION_WIDTH'(HEADER_WORDS);
 
   logic                      open_data;
   logic                      open_payload;
   logic [POSITION_WIDTH-1:0] position_offset;
+  logic                      link_header;
+  logic                      link_request;
+  logic                      link_write_data;
+  logic                      link_read_data;
+  logic                      link_write_status;
+  logic                      link_read_status;
+  logic                      link_payload;
 
   assign position_offset = position - DATA_FIRST;
   assign open_data = framed && (is_write || is_read) && position >= DATA_FIRST
@@ -299,36 +305,42 @@ module mlb_sn_link_chk
   assign open_payload = framed && is_scan && position >= DATA_FIRST
                      && position_offset < POSITION_WIDTH'(packet_words);
 
+  assign link_header = !link_blocked && link_header_open;
+  assign link_request = !link_blocked && link_request_open;
+  assign link_write_data = link_request && !link_read_packet && !link_index[STATUS_BIT];
+  assign link_read_data = link_request && link_read_packet && !link_index[STATUS_BIT];
+  assign link_write_status = link_request && !link_read_packet && link_index[STATUS_BIT];
+  assign link_read_status = link_request && link_read_packet && link_index[STATUS_BIT];
+  assign link_payload = !link_blocked && link_payload_open;
+
   reference_position :
   assert property (@(posedge clk) disable iff (!checking)
     framed ? position != '0 : position == POSITION_NONE);
 
   state_blocked :
-  assert property (@(posedge clk) disable iff (!checking) framed == (link_state != STATE_BLOCK));
+  assert property (@(posedge clk) disable iff (!checking) framed == !link_blocked);
 
   state_header :
-  assert property (@(posedge clk) disable iff (!checking) (link_state == STATE_HEADER) == (
+  assert property (@(posedge clk) disable iff (!checking) link_header == (
       HEADER_WORDS > 1 && framed && position == POSITION_WIDTH'(1)));
 
   state_write_data :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_WRITE_DATA) == (open_data && is_write));
+    link_write_data == (open_data && is_write));
 
   state_read_data :
-  assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_READ_DATA) == (open_data && is_read));
+  assert property (@(posedge clk) disable iff (!checking) link_read_data == (open_data && is_read));
 
   state_write_status :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_WRITE_STATUS) == (framed && is_write && position == STATUS_POSITION));
+    link_write_status == (framed && is_write && position == STATUS_POSITION));
 
   state_read_status :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_READ_STATUS) == (framed && is_read && position == STATUS_POSITION));
+    link_read_status == (framed && is_read && position == STATUS_POSITION));
 
   state_payload :
-  assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_PAYLOAD) == open_payload);
+  assert property (@(posedge clk) disable iff (!checking) link_payload == open_payload);
 
   index_in_packet :
   assert property (@(posedge clk) disable iff (!checking)
@@ -385,7 +397,11 @@ bind mlb_sn_link mlb_sn_link_chk #(
   .out_valid        (sn_out_valid),
   .out_sop          (sn_out_sop),
   .out_data         (sn_out_data),
-  .link_state       (state),
+  .link_blocked     (blocked),
+  .link_header_open (header_open),
+  .link_request_open(request_open),
+  .link_payload_open(payload_open),
+  .link_read_packet (read_packet),
   .link_index       (index),
   .link_data        (data),
   .link_read_refused(read_refused),

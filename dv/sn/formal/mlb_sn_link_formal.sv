@@ -8,17 +8,17 @@ module mlb_sn_link_formal
   parameter int unsigned BUS_WIDTH = 16
 ) (
   input logic                          clk,
-  input logic                          rst_n,
-  input logic                          in_valid,
-  input logic                          in_sop,
-  input logic                          in_mark,
-  input logic [         BUS_WIDTH-1:0] in_data,
-  input logic [     NODE_ID_WIDTH-1:0] node_id,
-  input logic [    REG_DATA_WIDTH-1:0] rdata,
-  input logic                          refused,
-  input logic [PACKET_WORDS_WIDTH-1:0] packet_words,
-  input logic [         BUS_WIDTH-1:0] unload_mask,
-  input logic [         BUS_WIDTH-1:0] unload_bits
+  input logic                          rst_n_in,
+  input logic                          in_valid_in,
+  input logic                          in_sop_in,
+  input logic                          in_mark_in,
+  input logic [         BUS_WIDTH-1:0] in_data_in,
+  input logic [     NODE_ID_WIDTH-1:0] node_id_in,
+  input logic [    REG_DATA_WIDTH-1:0] rdata_in,
+  input logic                          refused_in,
+  input logic [PACKET_WORDS_WIDTH-1:0] packet_words_in,
+  input logic [         BUS_WIDTH-1:0] unload_mask_in,
+  input logic [         BUS_WIDTH-1:0] unload_bits_in
 );
 
   localparam int unsigned HEADER_WORDS = (BUS_WIDTH < HEADER_WIDTH) ? HEADER_WIDTH / BUS_WIDTH : 1;
@@ -30,6 +30,38 @@ module mlb_sn_link_formal
   localparam logic [POSITION_WIDTH-1:0] DATA_FIRST = POSITION_WIDTH'(HEADER_WORDS);
   localparam logic [POSITION_WIDTH-1:0] STATUS_POSITION =
       POSITION_WIDTH'(HEADER_WORDS + DATA_WORDS);
+
+  // ==========================================================================
+  // Registered stimulus
+  // ==========================================================================
+  // The proof runs with multiclock on, because the link clocks some flops
+  // through clock gates. Every free input is taken at the rising clk edge,
+  // so that it moves as a flop output would.
+  logic                          rst_n;
+  logic                          in_valid;
+  logic                          in_sop;
+  logic                          in_mark;
+  logic [         BUS_WIDTH-1:0] in_data;
+  logic [     NODE_ID_WIDTH-1:0] node_id;
+  logic [    REG_DATA_WIDTH-1:0] rdata;
+  logic                          refused;
+  logic [PACKET_WORDS_WIDTH-1:0] packet_words;
+  logic [         BUS_WIDTH-1:0] unload_mask;
+  logic [         BUS_WIDTH-1:0] unload_bits;
+
+  always_ff @(posedge clk) begin
+    rst_n        <= rst_n_in;
+    in_valid     <= in_valid_in;
+    in_sop       <= in_sop_in;
+    in_mark      <= in_mark_in;
+    in_data      <= in_data_in;
+    node_id      <= node_id_in;
+    rdata        <= rdata_in;
+    refused      <= refused_in;
+    packet_words <= packet_words_in;
+    unload_mask  <= unload_mask_in;
+    unload_bits  <= unload_bits_in;
+  end
 
   // ==========================================================================
   // Design under test
@@ -218,6 +250,21 @@ module mlb_sn_link_formal
     end
   end
 
+  // The clock moves in every formal step, so that an induction window of N
+  // steps spans N/2 clk cycles.
+  logic [31:0] clk_past;
+
+  mlb_step_formal u_step (
+    .value     (32'(clk)),
+    .value_past(clk_past)
+  );
+
+  always_comb begin
+    if (started) begin
+      assume (clk != clk_past[0]);
+    end
+  end
+
   // node_id is a strap and PACKET_WORDS is never written to zero. The scan
   // host drives the unload mask only on payload words.
   always_comb begin
@@ -266,8 +313,8 @@ module mlb_sn_link_formal
   // ==========================================================================
   // Relations between the link's counters and registers and the reference
   // state. They hold in every reachable state and speed up the proof.
-  // link_state_e values in declaration order. A change of the encoding
-  // makes these lemmas fail, never pass vacuously.
+  // Framing states, decoded from the link's packet flags. The index reaches
+  // DATA_WORDS with the status word.
   localparam logic [2:0] STATE_BLOCK = 3'd0;
   localparam logic [2:0] STATE_IDLE = 3'd1;
   localparam logic [2:0] STATE_HEADER = 3'd2;
@@ -276,6 +323,7 @@ module mlb_sn_link_formal
   localparam logic [2:0] STATE_READ_DATA = 3'd5;
   localparam logic [2:0] STATE_READ_STATUS = 3'd6;
   localparam logic [2:0] STATE_PAYLOAD = 3'd7;
+  localparam int unsigned STATUS_BIT = $clog2(DATA_WORDS);
 
   logic                                     open_data;
   logic                                     open_payload;
@@ -283,7 +331,26 @@ module mlb_sn_link_formal
   logic [POSITION_WIDTH-1:0]                position_offset;
   logic [    DATA_WORDS-1:0][BUS_WIDTH-1:0] held_words;
   logic [    DATA_WORDS-1:0][BUS_WIDTH-1:0] written_words;
+  logic [               2:0]                link_state;
+  logic [               2:0]                link_flags;
 
+  always_comb begin
+    if (u_link.blocked) begin
+      link_state = STATE_BLOCK;
+    end else if (u_link.header_open) begin
+      link_state = STATE_HEADER;
+    end else if (u_link.request_open && u_link.read_packet) begin
+      link_state = u_link.index[STATUS_BIT] ? STATE_READ_STATUS : STATE_READ_DATA;
+    end else if (u_link.request_open) begin
+      link_state = u_link.index[STATUS_BIT] ? STATE_WRITE_STATUS : STATE_WRITE_DATA;
+    end else if (u_link.payload_open) begin
+      link_state = STATE_PAYLOAD;
+    end else begin
+      link_state = STATE_IDLE;
+    end
+  end
+
+  assign link_flags = {u_link.header_open, u_link.request_open, u_link.payload_open};
   assign position_offset = position - DATA_FIRST;
   assign open_data = framed && (is_write || is_read) && position >= DATA_FIRST
                   && position < STATUS_POSITION;
@@ -296,21 +363,25 @@ module mlb_sn_link_formal
   always_comb begin
     if (reset_seen && rst_n) begin
       lemma_position : assert (framed ? position != '0 : position == POSITION_NONE);
-      lemma_blocked : assert (framed == (u_link.state != STATE_BLOCK));
+      lemma_blocked : assert (framed == (link_state != STATE_BLOCK));
       lemma_header :
-      assert ((u_link.state == STATE_HEADER)
+      assert ((link_state == STATE_HEADER)
                              == (HEADER_WORDS > 1 && framed && position == POSITION_WIDTH'(1)));
-      lemma_write_data : assert ((u_link.state == STATE_WRITE_DATA) == (open_data && is_write));
-      lemma_read_data : assert ((u_link.state == STATE_READ_DATA) == (open_data && is_read));
+      lemma_write_data : assert ((link_state == STATE_WRITE_DATA) == (open_data && is_write));
+      lemma_read_data : assert ((link_state == STATE_READ_DATA) == (open_data && is_read));
       lemma_write_status :
-      assert ((u_link.state == STATE_WRITE_STATUS)
+      assert ((link_state == STATE_WRITE_STATUS)
               == (framed && is_write && position == STATUS_POSITION));
       lemma_read_status :
-      assert ((u_link.state == STATE_READ_STATUS)
+      assert ((link_state == STATE_READ_STATUS)
               == (framed && is_read && position == STATUS_POSITION));
-      lemma_payload : assert ((u_link.state == STATE_PAYLOAD) == open_payload);
+      lemma_payload : assert ((link_state == STATE_PAYLOAD) == open_payload);
+      lemma_flags : assert (u_link.blocked || (link_flags & (link_flags - 1'b1)) == '0);
       lemma_data_index :
       assert (!open_data || u_link.index == PACKET_WORDS_WIDTH'(position_offset));
+      lemma_status_index :
+      assert (!(framed && (is_write || is_read) && position == STATUS_POSITION)
+              || u_link.index == PACKET_WORDS_WIDTH'(DATA_WORDS));
       lemma_payload_index :
       assert (!open_payload || u_link.index == PACKET_WORDS_WIDTH'(position_offset));
       lemma_snapshot :
