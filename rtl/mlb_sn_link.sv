@@ -20,7 +20,7 @@ module mlb_sn_link
 
   localparam int unsigned HEADER_WORDS = (BUS_WIDTH < HEADER_WIDTH) ? HEADER_WIDTH / BUS_WIDTH : 1;
   localparam int unsigned DATA_WORDS = REG_DATA_WIDTH / BUS_WIDTH;
-  localparam int unsigned HOLD_WORDS = DATA_WORDS - 1;
+  localparam int unsigned DATA_INDEX_WIDTH = (DATA_WORDS > 1) ? $clog2(DATA_WORDS) : 1;
   localparam int unsigned STATUS_BIT = $clog2(DATA_WORDS);
 
   // Field offsets in the word that completes the header. At BUS_WIDTH 8
@@ -28,75 +28,73 @@ module mlb_sn_link
   localparam int unsigned UPPER_SHIFT = (HEADER_WORDS - 1) * BUS_WIDTH;
   localparam int unsigned TYPE_LSB = HEADER_TYPE_LSB - UPPER_SHIFT;
   localparam int unsigned NODE_LSB = HEADER_NODE_LSB - UPPER_SHIFT;
+  localparam int unsigned READ_BIT = TYPE_LSB + 1;
 
-  logic                          blocked;
-  logic                          header_open;
-  logic                          write_open;
-  logic                          read_open;
-  logic                          payload_open;
-  logic [PACKET_WORDS_WIDTH-1:0] index;
-  logic [PACKET_WORDS_WIDTH-1:0] index_next;
-  logic [PACKET_WORDS_WIDTH-1:0] index_carry;
-  logic [    REG_ADDR_WIDTH-1:0] addr;
-  logic                          capture;
-  logic                          read_request;
-  logic                          read_refused;
+  logic                                         blocked;
+  logic                                         header_open;
+  logic                                         request_open;
+  logic                                         payload_open;
+  logic                                         read_packet;
+  logic [PACKET_WORDS_WIDTH-1:0]                index;
+  logic [PACKET_WORDS_WIDTH-1:0]                index_next;
+  logic [    REG_ADDR_WIDTH-1:0]                addr;
+  logic                                         capture;
+  logic                                         read_request;
+  logic                                         read_refused;
+  logic [        DATA_WORDS-1:0][BUS_WIDTH-1:0] data;
 
   // ==========================================================================
   // Word classes
   // ==========================================================================
-  logic                          start_word;
-  logic                          next_word;
-  logic                          header_last;
-  logic                          status_slot;
-  logic                          data_first;
-  logic                          read_data_word;
-  logic                          status_word;
-  logic                          payload_word;
-  logic                          payload_last;
+  logic                                         start_word;
+  logic                                         next_word;
+  logic                                         header_last;
+  logic                                         status_slot;
+  logic                                         write_data_word;
+  logic                                         read_data_word;
+  logic                                         status_word;
+  logic                                         payload_word;
+  logic                                         payload_last;
+  logic [        DATA_WORDS-1:0]                word_here;
 
-  assign start_word   = bus.valid && bus.sop;
-  assign next_word    = bus.valid && !bus.sop && !blocked;
+  assign start_word      = bus.valid && bus.sop;
+  assign next_word       = bus.valid && !bus.sop && !blocked;
 
-  // the index reaches DATA_WORDS with the status word
-  assign status_slot  = index[STATUS_BIT];
-  assign data_first   = (index[STATUS_BIT:0] == '0);
-
-  assign payload_word = next_word && payload_open;
-
-  always_comb begin
-    read_data_word = 1'b0;
-    status_word    = 1'b0;
-    if (status_slot) begin
-      status_word = next_word && (write_open || read_open);
-    end else begin
-      read_data_word = next_word && read_open;
-    end
-  end
+  // The index counts the words after the header, so it reaches DATA_WORDS
+  // with the status word of a WRITE or READ.
+  assign status_slot     = index[STATUS_BIT];
+  assign write_data_word = next_word && request_open && !read_packet && !status_slot;
+  assign read_data_word  = next_word && request_open && read_packet && !status_slot;
+  assign status_word     = next_word && request_open && status_slot;
+  assign payload_word    = next_word && payload_open;
 
   if (HEADER_WORDS > 1) begin : g_header_two_words
-    always_ff @(posedge clk) begin
-      header_open <= start_word || (header_open && !next_word);
-    end
-
     assign header_last = next_word && header_open;
   end else begin : g_header_one_word
     assign header_open = 1'b0;
     assign header_last = start_word;
   end
 
-  // ripple increment, carried in by every word after a start of packet
-  always_comb begin
-    logic carry;
-    carry = bus.valid && !bus.sop;
-    for (int unsigned i = 0; i < PACKET_WORDS_WIDTH; i++) begin
-      index_carry[i] = carry;
-      carry          = carry && index[i];
+  if (DATA_WORDS > 1) begin : g_data_index
+    for (genvar k = 0; k < DATA_WORDS; k++) begin : g_word
+      assign word_here[k] = (index[DATA_INDEX_WIDTH-1:0] == DATA_INDEX_WIDTH'(k));
     end
+  end else begin : g_data_index_zero
+    assign word_here = 1'b1;
   end
 
-  assign index_next   = index ^ index_carry;
-  assign payload_last = (index_next == ctl.packet_words);
+  // carry into each bit of a ripple increment
+  function automatic logic [PACKET_WORDS_WIDTH-1:0] carries(logic [PACKET_WORDS_WIDTH-1:0] value);
+    logic carry;
+    carry = 1'b1;
+    for (int unsigned i = 0; i < PACKET_WORDS_WIDTH; i++) begin
+      carries[i] = carry;
+      carry      = carry && value[i];
+    end
+  endfunction
+
+  assign index_next   = index ^ carries(index);
+  assign payload_last = ((index ^ ctl.packet_words) == carries(index));
 
   // ==========================================================================
   // Header decode
@@ -106,59 +104,69 @@ module mlb_sn_link
   logic                             addressed;
   logic                             take_write;
   logic                             take_read;
+  logic                             take_scan;
 
   assign header_type = packet_type_e'(bus.data[TYPE_LSB+:TYPE_WIDTH]);
   assign header_node = bus.data[NODE_LSB+:NODE_ID_WIDTH];
   assign addressed   = (header_node == node_id);
   assign take_write  = (header_type == PKT_WRITE) && (addressed || header_node == NODE_BROADCAST);
   assign take_read   = (header_type == PKT_READ) && addressed;
+  assign take_scan   = (header_type == PKT_SCAN);
 
   // ==========================================================================
   // Framing
   // ==========================================================================
-  // A start of packet restarts framing in every state, which drops a packet
-  // that is still incomplete. The packet flags and the index have no reset,
-  // because no word class uses them before the first start of packet.
+  // Framing moves only with valid words. A start of packet restarts it in
+  // every state, which drops a packet that is still incomplete. The packet
+  // flags and the index are left unknown until the first start of packet,
+  // because every word class waits for it.
+  logic word_clk;
+
+  mlb_clock_gate u_word_gate (
+    .clk_i   (clk),
+    .enable_i(bus.valid || !rst_n),
+    .clk_o   (word_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    blocked <= !rst_n || (blocked && !bus.sop);
+    index   <= (bus.sop || header_open) ? '0 : index_next;
+
+    if (bus.sop) begin
+      request_open <= (HEADER_WORDS == 1) && (take_write || take_read);
+      payload_open <= (HEADER_WORDS == 1) && take_scan;
+    end else if (header_open) begin
+      request_open <= take_write || take_read;
+      payload_open <= take_scan;
+    end else begin
+      if (status_slot) begin
+        request_open <= 1'b0;
+      end
+      if (payload_last) begin
+        payload_open <= 1'b0;
+      end
+    end
+  end
+
+  if (HEADER_WORDS > 1) begin : g_header_flag
+    always_ff @(posedge word_clk) begin
+      header_open <= bus.sop;
+      if (header_open) begin
+        read_packet <= bus.data[READ_BIT];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      blocked      <= 1'b1;
       read_request <= 1'b0;
     end else begin
-      if (start_word) begin
-        blocked <= 1'b0;
-      end
       read_request <= header_last && take_read;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (header_last) begin
-      write_open   <= take_write;
-      read_open    <= take_read;
-      payload_open <= (header_type == PKT_SCAN);
-    end else if (start_word) begin
-      write_open   <= 1'b0;
-      read_open    <= 1'b0;
-      payload_open <= 1'b0;
-    end else begin
-      if (status_word) begin
-        write_open <= 1'b0;
-        read_open  <= 1'b0;
-      end
-      if (payload_word && payload_last) begin
-        payload_open <= 1'b0;
-      end
-    end
-
-    index <= (start_word || header_last) ? '0 : index_next;
-
-    if (read_request) begin
-      read_refused <= ctl.refused;
-    end
-  end
-
   // ==========================================================================
-  // Header fields
+  // Request fields
   // ==========================================================================
   logic header_clk;
 
@@ -173,60 +181,50 @@ module mlb_sn_link
     addr    <= bus.data[HEADER_REG_LSB+:REG_ADDR_WIDTH];
   end
 
-  // ==========================================================================
-  // Data words
-  // ==========================================================================
-  // The output register holds the last data word of a WRITE and the first
-  // word of a READ snapshot. The other words wait in a shift register, which
-  // WRITE data words enter from the top and READ words leave from the bottom.
-  // A WRITE data word passes unchanged, because the scan host drives the
-  // unload mask only on payload words.
-  logic [BUS_WIDTH-1:0] held_word;
+  // WRITE and READ differ in the upper type bit alone
+  if (HEADER_WORDS == 1) begin : g_type_first
+    always_ff @(posedge header_clk) begin
+      read_packet <= bus.data[READ_BIT];
+    end
+  end
 
-  if (DATA_WORDS > 1) begin : g_hold
-    logic                                 write_shift;
-    logic                                 read_shift;
-    logic                                 hold_clk;
-    logic [HOLD_WORDS-1:0][BUS_WIDTH-1:0] hold;
-    logic [HOLD_WORDS-1:0][BUS_WIDTH-1:0] hold_shift;
+  // One register holds the WRITE data or the READ snapshot, whichever the
+  // current packet needs. Each word has its own gate, which opens for the
+  // READ request and for its own WRITE data word.
+  for (genvar k = 0; k < DATA_WORDS; k++) begin : g_data
+    logic                 data_clk;
+    logic [BUS_WIDTH-1:0] word;
 
-    // every WRITE data word but the last, every READ word after the first
-    assign write_shift = next_word && write_open && !status_slot && !(&index[STATUS_BIT-1:0]);
-    assign read_shift  = read_data_word && !data_first;
-
-    mlb_clock_gate u_hold_gate (
+    mlb_clock_gate u_data_gate (
       .clk_i   (clk),
-      .enable_i(read_request || write_shift || read_shift),
-      .clk_o   (hold_clk)
+      .enable_i(read_request || (write_data_word && word_here[k])),
+      .clk_o   (data_clk)
     );
 
-    if (HOLD_WORDS > 1) begin : g_shift
-      assign hold_shift = {bus.data, hold[HOLD_WORDS-1:1]};
-    end else begin : g_load
-      assign hold_shift = bus.data;
+    always_ff @(posedge data_clk) begin
+      word <= read_request ? ctl.rdata[k*BUS_WIDTH+:BUS_WIDTH] : bus.data;
     end
 
-    always_ff @(posedge hold_clk) begin
-      hold <= read_request ? ctl.rdata[REG_DATA_WIDTH-1:BUS_WIDTH] : hold_shift;
-    end
+    assign data[k] = word;
 
-    assign held_word = hold[0];
-    assign ctl.wdata = {sn_out_data, hold};
-  end else begin : g_no_hold
-    // a single READ word waits in the output register
-    assign held_word = '0;
-    assign ctl.wdata = sn_out_data;
+    // only the READ request matters to the refusal
+    if (k == DATA_WORDS - 1) begin : g_refused
+      always_ff @(posedge data_clk) begin
+        read_refused <= ctl.refused;
+      end
+    end
   end
 
   assign ctl.rd_req      = read_request;
-  assign ctl.wr_req      = status_word && write_open;
+  assign ctl.wr_req      = status_word && !read_packet;
   assign ctl.addr        = addr;
+  assign ctl.wdata       = data;
   assign ctl.overflow    = start_word && bus.mark;
 
   // ==========================================================================
   // Scan payload
   // ==========================================================================
-  assign scan.start      = header_last && (header_type == PKT_SCAN);
+  assign scan.start      = header_last && take_scan;
   assign scan.capture    = (HEADER_WORDS == 1 && bus.sop) ? bus.data[HEADER_CAPTURE] : capture;
   assign scan.word_valid = payload_word;
   assign scan.last       = payload_word && payload_last;
@@ -236,25 +234,21 @@ module mlb_sn_link
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  // The output word loads on every input word and in the cycle of a READ
-  // request, so it holds the first READ word until that word leaves. READ
-  // words clear only the bus word, because the unload mask is zero outside
-  // payload words.
+  // The first READ data word can arrive in the cycle of the request itself.
+  // The scan host's mask is zero outside payload words, so it only has to
+  // clear the bus word.
   logic [BUS_WIDTH-1:0] out_word;
   logic                 refused_bit;
-  logic                 out_clk;
-  logic                 read_select;
-  logic [BUS_WIDTH-1:0] pass_mask;
 
-  assign refused_bit = read_open ? read_refused : ctl.refused;
-
-  assign read_select = read_open && !status_slot && !start_word;
-  assign pass_mask   = ~(scan.unload_mask |{BUS_WIDTH{read_select}});
+  assign refused_bit = read_packet ? read_refused : ctl.refused;
 
   always_comb begin
-    out_word = (bus.data & pass_mask) | (scan.unload_bits & scan.unload_mask)
-             | (ctl.rdata[BUS_WIDTH-1:0] & {BUS_WIDTH{read_select && read_request}})
-             | (held_word & {BUS_WIDTH{read_select && !read_request}});
+    out_word = (scan.unload_bits & scan.unload_mask)
+        | (bus.data & ~(scan.unload_mask | {BUS_WIDTH{read_data_word}}))
+        | ({BUS_WIDTH{read_data_word && read_request}} & ctl.rdata[BUS_WIDTH-1:0]);
+    for (int unsigned k = 0; k < DATA_WORDS; k++) begin
+      out_word |= {BUS_WIDTH{read_data_word && !read_request && word_here[k]}} & data[k];
+    end
     if (status_word) begin
       out_word[STATUS_TAKEN]   = 1'b1;
       out_word[STATUS_REFUSED] = bus.data[STATUS_REFUSED] | refused_bit;
@@ -271,13 +265,7 @@ module mlb_sn_link
     end
   end
 
-  mlb_clock_gate u_out_gate (
-    .clk_i   (clk),
-    .enable_i(read_request || (bus.valid && !(read_data_word && data_first))),
-    .clk_o   (out_clk)
-  );
-
-  always_ff @(posedge out_clk) begin
+  always_ff @(posedge clk) begin
     sn_out_data <= out_word;
   end
 

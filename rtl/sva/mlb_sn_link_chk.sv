@@ -44,9 +44,9 @@ module mlb_sn_link_chk
   // link state
   input logic                          link_blocked,
   input logic                          link_header_open,
-  input logic                          link_write_open,
-  input logic                          link_read_open,
+  input logic                          link_request_open,
   input logic                          link_payload_open,
+  input logic                          link_read_packet,
   input logic [PACKET_WORDS_WIDTH-1:0] link_index,
   input logic [    REG_DATA_WIDTH-1:0] link_data,
   input logic                          link_read_refused,
@@ -283,44 +283,21 @@ module mlb_sn_link_chk
   // ==========================================================================
   // Link state against the reference framing
   // ==========================================================================
-  // Framing states, decoded from the link's packet flags. The index reaches
-  // DATA_WORDS with the status word.
-  localparam logic [2:0] STATE_BLOCK = 3'd0;
-  localparam logic [2:0] STATE_IDLE = 3'd1;
-  localparam logic [2:0] STATE_HEADER = 3'd2;
-  localparam logic [2:0] STATE_WRITE_DATA = 3'd3;
-  localparam logic [2:0] STATE_WRITE_STATUS = 3'd4;
-  localparam logic [2:0] STATE_READ_DATA = 3'd5;
-  localparam logic [2:0] STATE_READ_STATUS = 3'd6;
-  localparam logic [2:0] STATE_PAYLOAD = 3'd7;
-  localparam logic [POSITION_WIDTH-1:0] DATA_FIRST = POSITION_WIDTH'(HEADER_WORDS);
+  // The link frames with packet flags and its index, which reaches
+  // DATA_WORDS with the status word. The flags mean nothing while blocked.
   localparam int unsigned STATUS_BIT = $clog2(DATA_WORDS);
+  localparam logic [POSITION_WIDTH-1:0] DATA_FIRST = POSITION_WIDTH'(HEADER_WORDS);
 
   logic                      open_data;
   logic                      open_payload;
   logic [POSITION_WIDTH-1:0] position_offset;
-  logic [               2:0] link_state;
-
-  always_comb begin
-    if (link_blocked) begin
-      link_state = STATE_BLOCK;
-    end else if (link_header_open) begin
-      link_state = STATE_HEADER;
-    end else if (link_write_open) begin
-      link_state = link_index[STATUS_BIT] ? STATE_WRITE_STATUS : STATE_WRITE_DATA;
-    end else if (link_read_open) begin
-      link_state = link_index[STATUS_BIT] ? STATE_READ_STATUS : STATE_READ_DATA;
-    end else if (link_payload_open) begin
-      link_state = STATE_PAYLOAD;
-    end else begin
-      link_state = STATE_IDLE;
-    end
-  end
-
-  flags_exclusive :
-  assert property (@(posedge clk) disable iff (!checking) !link_blocked |-> $onehot0(
-      {link_header_open, link_write_open, link_read_open, link_payload_open}
-  ));
+  logic                      link_header;
+  logic                      link_request;
+  logic                      link_write_data;
+  logic                      link_read_data;
+  logic                      link_write_status;
+  logic                      link_read_status;
+  logic                      link_payload;
 
   assign position_offset = position - DATA_FIRST;
   assign open_data = framed && (is_write || is_read) && position >= DATA_FIRST
@@ -328,36 +305,42 @@ module mlb_sn_link_chk
   assign open_payload = framed && is_scan && position >= DATA_FIRST
                      && position_offset < POSITION_WIDTH'(packet_words);
 
+  assign link_header = !link_blocked && link_header_open;
+  assign link_request = !link_blocked && link_request_open;
+  assign link_write_data = link_request && !link_read_packet && !link_index[STATUS_BIT];
+  assign link_read_data = link_request && link_read_packet && !link_index[STATUS_BIT];
+  assign link_write_status = link_request && !link_read_packet && link_index[STATUS_BIT];
+  assign link_read_status = link_request && link_read_packet && link_index[STATUS_BIT];
+  assign link_payload = !link_blocked && link_payload_open;
+
   reference_position :
   assert property (@(posedge clk) disable iff (!checking)
     framed ? position != '0 : position == POSITION_NONE);
 
   state_blocked :
-  assert property (@(posedge clk) disable iff (!checking) framed == (link_state != STATE_BLOCK));
+  assert property (@(posedge clk) disable iff (!checking) framed == !link_blocked);
 
   state_header :
-  assert property (@(posedge clk) disable iff (!checking) (link_state == STATE_HEADER) == (
+  assert property (@(posedge clk) disable iff (!checking) link_header == (
       HEADER_WORDS > 1 && framed && position == POSITION_WIDTH'(1)));
 
   state_write_data :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_WRITE_DATA) == (open_data && is_write));
+    link_write_data == (open_data && is_write));
 
   state_read_data :
-  assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_READ_DATA) == (open_data && is_read));
+  assert property (@(posedge clk) disable iff (!checking) link_read_data == (open_data && is_read));
 
   state_write_status :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_WRITE_STATUS) == (framed && is_write && position == STATUS_POSITION));
+    link_write_status == (framed && is_write && position == STATUS_POSITION));
 
   state_read_status :
   assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_READ_STATUS) == (framed && is_read && position == STATUS_POSITION));
+    link_read_status == (framed && is_read && position == STATUS_POSITION));
 
   state_payload :
-  assert property (@(posedge clk) disable iff (!checking)
-    (link_state == STATE_PAYLOAD) == open_payload);
+  assert property (@(posedge clk) disable iff (!checking) link_payload == open_payload);
 
   index_in_packet :
   assert property (@(posedge clk) disable iff (!checking)
@@ -367,61 +350,21 @@ module mlb_sn_link_chk
   assert property (@(posedge clk) disable iff (!checking)
     framed && position < DATA_FIRST |-> link_index == '0);
 
-  // The output register holds the first READ word until it leaves, and
-  // later words move down the shift register as they leave.
-  logic                                 read_held;
-  logic [DATA_WORDS-1:0][BUS_WIDTH-1:0] link_words;
-
-  assign link_words = link_data;
-  assign read_held = framed && is_read && !read_due && position >= DATA_FIRST
-                  && position <= STATUS_POSITION;
-
-  snapshot_refused_held :
+  snapshot_held :
   assert property (@(posedge clk) disable iff (!checking)
-    read_held |-> link_read_refused == snapshot_refused);
-
-  for (genvar k = 0; k < DATA_WORDS; k++) begin : g_snapshot_held
-    localparam int unsigned SLOT_FIRST = (k == 0) ? DATA_WORDS - 1 : k - 1;
-
-    logic [BUS_WIDTH-1:0] held_word;
-
-    always_comb begin
-      held_word = link_words[SLOT_FIRST];
-      for (int unsigned sent = 2; sent <= k; sent++) begin
-        if (position_offset == POSITION_WIDTH'(sent)) begin
-          held_word = link_words[k-sent];
-        end
-      end
-    end
-
-    snapshot_held :
-    assert property (@(posedge clk) disable iff (!checking)
-      read_held && position_offset <= k |-> held_word == snapshot[k*BUS_WIDTH+:BUS_WIDTH]);
-  end
+    framed && is_read && !read_due && position >= DATA_FIRST && position <= STATUS_POSITION
+      |-> link_data == snapshot && link_read_refused == snapshot_refused);
 
   header_fields_held :
   assert property (@(posedge clk) disable iff (!checking) framed && position >= DATA_FIRST |->
       link_addr == packet_header[HEADER_REG_LSB+:REG_ADDR_WIDTH]
       && link_capture == packet_header[HEADER_CAPTURE]);
 
-  // WRITE words enter the shift register from the top, and the last one
-  // stays in the output register.
   for (genvar k = 0; k < DATA_WORDS; k++) begin : g_write_words_held
-    logic [BUS_WIDTH-1:0] held_word;
-
-    always_comb begin
-      held_word = link_words[k];
-      for (int unsigned taken = k + 1; taken < DATA_WORDS; taken++) begin
-        if (position_offset == POSITION_WIDTH'(taken)) begin
-          held_word = link_words[DATA_WORDS-1-taken+k];
-        end
-      end
-    end
-
     write_words_held :
     assert property (@(posedge clk) disable iff (!checking)
       framed && is_write && position > DATA_FIRST + k && position <= STATUS_POSITION
-        |-> held_word == write_data[k*BUS_WIDTH+:BUS_WIDTH]);
+        |-> link_data[k*BUS_WIDTH+:BUS_WIDTH] == write_data[k*BUS_WIDTH+:BUS_WIDTH]);
   end
 
 endmodule
@@ -456,11 +399,11 @@ bind mlb_sn_link mlb_sn_link_chk #(
   .out_data         (sn_out_data),
   .link_blocked     (blocked),
   .link_header_open (header_open),
-  .link_write_open  (write_open),
-  .link_read_open   (read_open),
+  .link_request_open(request_open),
   .link_payload_open(payload_open),
+  .link_read_packet (read_packet),
   .link_index       (index),
-  .link_data        (ctl.wdata),
+  .link_data        (data),
   .link_read_refused(read_refused),
   .link_addr        (addr),
   .link_capture     (capture)

@@ -331,19 +331,18 @@ module mlb_sn_link_formal
   logic [POSITION_WIDTH-1:0]                position_offset;
   logic [    DATA_WORDS-1:0][BUS_WIDTH-1:0] held_words;
   logic [    DATA_WORDS-1:0][BUS_WIDTH-1:0] written_words;
-  logic [    DATA_WORDS-1:0][BUS_WIDTH-1:0] snapshot_words;
   logic [               2:0]                link_state;
-  logic [               3:0]                link_flags;
+  logic [               2:0]                link_flags;
 
   always_comb begin
     if (u_link.blocked) begin
       link_state = STATE_BLOCK;
     end else if (u_link.header_open) begin
       link_state = STATE_HEADER;
-    end else if (u_link.write_open) begin
-      link_state = u_link.index[STATUS_BIT] ? STATE_WRITE_STATUS : STATE_WRITE_DATA;
-    end else if (u_link.read_open) begin
+    end else if (u_link.request_open && u_link.read_packet) begin
       link_state = u_link.index[STATUS_BIT] ? STATE_READ_STATUS : STATE_READ_DATA;
+    end else if (u_link.request_open) begin
+      link_state = u_link.index[STATUS_BIT] ? STATE_WRITE_STATUS : STATE_WRITE_DATA;
     end else if (u_link.payload_open) begin
       link_state = STATE_PAYLOAD;
     end else begin
@@ -351,18 +350,15 @@ module mlb_sn_link_formal
     end
   end
 
-  assign link_flags = {
-    u_link.header_open, u_link.write_open, u_link.read_open, u_link.payload_open
-  };
+  assign link_flags = {u_link.header_open, u_link.request_open, u_link.payload_open};
   assign position_offset = position - DATA_FIRST;
   assign open_data = framed && (is_write || is_read) && position >= DATA_FIRST
                   && position < STATUS_POSITION;
   assign open_payload = framed && is_scan && position >= DATA_FIRST
                      && position_offset < POSITION_WIDTH'(packet_words);
   assign read_held = framed && is_read && position >= DATA_FIRST && position <= STATUS_POSITION;
-  assign held_words = ctl_if.wdata;
+  assign held_words = u_link.data;
   assign written_words = write_data;
-  assign snapshot_words = snapshot;
 
   always_comb begin
     if (reset_seen && rst_n) begin
@@ -380,13 +376,17 @@ module mlb_sn_link_formal
       assert ((link_state == STATE_READ_STATUS)
               == (framed && is_read && position == STATUS_POSITION));
       lemma_payload : assert ((link_state == STATE_PAYLOAD) == open_payload);
+      lemma_flags : assert (u_link.blocked || (link_flags & (link_flags - 1'b1)) == '0);
       lemma_data_index :
       assert (!open_data || u_link.index == PACKET_WORDS_WIDTH'(position_offset));
+      lemma_status_index :
+      assert (!(framed && (is_write || is_read) && position == STATUS_POSITION)
+              || u_link.index == PACKET_WORDS_WIDTH'(DATA_WORDS));
       lemma_payload_index :
       assert (!open_payload || u_link.index == PACKET_WORDS_WIDTH'(position_offset));
-      lemma_flags : assert (u_link.blocked || (link_flags & (link_flags - 1'b1)) == '0);
-      lemma_snapshot_refused :
-      assert (!(read_held && !read_due) || u_link.read_refused == snapshot_refused);
+      lemma_snapshot :
+      assert (!(read_held && !read_due)
+              || (u_link.data == snapshot && u_link.read_refused == snapshot_refused));
       lemma_header_index : assert (!(framed && position < DATA_FIRST) || u_link.index == '0);
       lemma_header_low :
       assert (!(HEADER_WORDS > 1 && framed && position == POSITION_WIDTH'(1))
@@ -399,39 +399,12 @@ module mlb_sn_link_formal
     end
   end
 
-  // The output register holds the first READ word until it leaves, and
-  // later words move down the shift register as they leave. WRITE words
-  // enter the shift register from the top, and the last one stays in the
-  // output register.
-  for (genvar k = 0; k < DATA_WORDS; k++) begin : g_lemma_words
-    localparam int unsigned SLOT_FIRST = (k == 0) ? DATA_WORDS - 1 : k - 1;
-
-    logic [BUS_WIDTH-1:0] read_slot;
-    logic [BUS_WIDTH-1:0] write_slot;
-
-    always_comb begin
-      read_slot  = held_words[SLOT_FIRST];
-      write_slot = held_words[k];
-      for (int unsigned sent = 2; sent <= k; sent++) begin
-        if (position_offset == POSITION_WIDTH'(sent)) begin
-          read_slot = held_words[k-sent];
-        end
-      end
-      for (int unsigned taken = k + 1; taken < DATA_WORDS; taken++) begin
-        if (position_offset == POSITION_WIDTH'(taken)) begin
-          write_slot = held_words[DATA_WORDS-1-taken+k];
-        end
-      end
-    end
-
+  for (genvar k = 0; k < DATA_WORDS; k++) begin : g_lemma_write_words
     always_comb begin
       if (reset_seen && rst_n) begin
-        lemma_snapshot :
-        assert (!(read_held && !read_due && position_offset <= k)
-                || read_slot == snapshot_words[k]);
         lemma_write_words :
         assert (!(framed && is_write && position > DATA_FIRST + k && position <= STATUS_POSITION)
-                || write_slot == written_words[k]);
+                || held_words[k] == written_words[k]);
       end
     end
   end
