@@ -93,6 +93,7 @@ module mlb_sn_link
     end
   endfunction
 
+  // the last payload word brings the index up to PACKET_WORDS
   assign index_next   = index ^ carries(index);
   assign payload_last = ((index ^ ctl.packet_words) == carries(index));
 
