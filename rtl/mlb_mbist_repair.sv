@@ -94,35 +94,51 @@ module mlb_mbist_repair
 
   end else begin : g_spares
     logic [               MEM_BITS-1:0] write_image;
-    logic                               shift;
     logic                               take_active;
     logic                               take_write;
     logic                               take_shift;
     logic                               take_fill;
     logic                               take_copy;
+    logic [             2*NUM_MEMS-1:0] register_hit;
+    logic [               NUM_MEMS-1:0] rows_enable;
+    logic [               NUM_MEMS-1:0] cols_enable;
+    logic [               NUM_MEMS-1:0] active_enable;
     logic [             CHAIN_BITS-1:0] shifted;
     logic [NUM_MEMS*REG_DATA_WIDTH-1:0] read_parts;
 
-    assign shift       = repair_shift && !regs.bist_active;
-    assign shifted     = {repair_si, staging[CHAIN_BITS-1:1]};
+    assign shifted = {repair_si, staging[CHAIN_BITS-1:1]};
 
     // ========================================================================
-    // Load selects
+    // Load control
     // ========================================================================
-    // The clock gates pick the group that loads, so a select only names the
-    // source and one select serves every memory. This holds because the
-    // sources never meet. The engine strobes come only while the BIST runs,
-    // the register file refuses a write while the BIST runs or the chain
-    // shifts, and an update or APPLY never meets an engine strobe.
-    //
-    // The stages have no reset branch. Every gate is open in reset and every
-    // select is low, so each stage loads zeros. A reset branch would put a
-    // second reset gate in front of every bit.
-    assign take_active = rst_n && ra.commit;
-    assign take_write  = rst_n && regs.write;
-    assign take_shift  = rst_n && shift;
-    assign take_fill   = rst_n && ra.load && !ra.clear;
-    assign take_copy   = rst_n && !ra.load && !ra.clear;
+    // The selects come from a module of their own, so synthesis takes each as
+    // one net and maps every stage and read bit to a single AND-OR gate. With
+    // the decode in this module it folds the index bits into every read bit as
+    // multiplexers, at about twice the gates.
+    mlb_mbist_repair_ctrl #(
+      .NUM_MEMS(NUM_MEMS)
+    ) u_ctrl (
+      .rst_n        (rst_n),
+      .repair_shift (repair_shift),
+      .bist_active  (regs.bist_active),
+      .index        (regs.index),
+      .write        (regs.write),
+      .apply        (regs.apply),
+      .mem          (ra.mem),
+      .clear        (ra.clear),
+      .load         (ra.load),
+      .commit       (ra.commit),
+      .restore      (ra.restore),
+      .take_active  (take_active),
+      .take_write   (take_write),
+      .take_shift   (take_shift),
+      .take_fill    (take_fill),
+      .take_copy    (take_copy),
+      .register_hit (register_hit),
+      .rows_enable  (rows_enable),
+      .cols_enable  (cols_enable),
+      .active_enable(active_enable)
+    );
 
     // ========================================================================
     // Images of one memory from the analysis and from a register write
@@ -157,25 +173,18 @@ module mlb_mbist_repair
 
     if (SPARE_ROWS == 0) begin : g_no_row_inputs
       logic unused_rows;
-      assign unused_rows = ^{ra.row_enable, ra.row_addr[0]};
+      assign unused_rows = ^{ra.row_enable, ra.row_addr[0], rows_enable};
     end
 
     if (SPARE_COLS == 0) begin : g_no_col_inputs
       logic unused_cols;
-      assign unused_cols = ^{ra.col_enable, ra.col_index[0]};
+      assign unused_cols = ^{ra.col_enable, ra.col_index[0], cols_enable};
     end
 
     // ========================================================================
     // Memories
     // ========================================================================
     for (genvar mem = 0; mem < NUM_MEMS; mem++) begin : g_mem
-      localparam logic [MEM_INDEX_WIDTH:0] ROWS_INDEX = {MEM_INDEX_WIDTH'(mem), 1'b0};
-      localparam logic [MEM_INDEX_WIDTH:0] COLS_INDEX = {MEM_INDEX_WIDTH'(mem), 1'b1};
-
-      logic                                         selected;
-      logic                                         fill_this;
-      logic                                         commit_this;
-      logic                                         copy_this;
       logic                                         active_clk;
       logic [    MEM_BITS-1:0]                      active_next;
       logic [    MEM_BITS-1:0]                      active_q;
@@ -183,23 +192,15 @@ module mlb_mbist_repair
       logic [ROWS_PER_REG-1:0][ROW_ENTRY_WIDTH-1:0] rows_read;
       logic [COLS_PER_REG-1:0][COL_ENTRY_WIDTH-1:0] cols_read;
 
-      assign selected    = (ra.mem == MEM_INDEX_WIDTH'(mem));
-      assign fill_this   = (ra.clear || ra.load) && selected;
-      assign commit_this = ra.commit && selected;
-      assign copy_this   = regs.apply || (ra.restore && selected);
-
       // ======================================================================
       // Stages
       // ======================================================================
       // Each group of flops loads through its own clock gate, so no bit needs
       // a hold multiplexer.
       if (SPARE_ROWS > 0) begin : g_row_stage
-        logic                  write_rows;
         logic                  stage_clk;
         logic [ROW_FIELDS-1:0] rows_next;
         logic [ROW_FIELDS-1:0] rows_q;
-
-        assign write_rows = regs.write && (regs.index == ROWS_INDEX);
 
         assign rows_next   = ({ROW_FIELDS{take_active}} & active_q[ROW_FIELDS-1:0])
             | ({ROW_FIELDS{take_write}} & write_image[ROW_FIELDS-1:0])
@@ -207,7 +208,7 @@ module mlb_mbist_repair
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
-          .enable_i(!rst_n || commit_this || write_rows || shift),
+          .enable_i(rows_enable[mem]),
           .clk_o   (stage_clk)
         );
 
@@ -219,12 +220,9 @@ module mlb_mbist_repair
       end
 
       if (SPARE_COLS > 0) begin : g_col_stage
-        logic                  write_cols;
         logic                  stage_clk;
         logic [COL_FIELDS-1:0] cols_next;
         logic [COL_FIELDS-1:0] cols_q;
-
-        assign write_cols = regs.write && (regs.index == COLS_INDEX);
 
         assign cols_next   = ({COL_FIELDS{take_active}} & active_q[MEM_BITS-1:ROW_FIELDS])
             | ({COL_FIELDS{take_write}} & write_image[MEM_BITS-1:ROW_FIELDS])
@@ -232,7 +230,7 @@ module mlb_mbist_repair
 
         mlb_clock_gate u_gate (
           .clk_i   (clk),
-          .enable_i(!rst_n || commit_this || write_cols || shift),
+          .enable_i(cols_enable[mem]),
           .clk_o   (stage_clk)
         );
 
@@ -248,7 +246,7 @@ module mlb_mbist_repair
 
       mlb_clock_gate u_active_gate (
         .clk_i   (clk),
-        .enable_i(!rst_n || fill_this || copy_this),
+        .enable_i(active_enable[mem]),
         .clk_o   (active_clk)
       );
 
@@ -286,8 +284,8 @@ module mlb_mbist_repair
       end
 
       assign read_parts[mem*REG_DATA_WIDTH+:REG_DATA_WIDTH] =
-          ({REG_DATA_WIDTH{regs.index == ROWS_INDEX}} & rows_read)
-          | ({REG_DATA_WIDTH{regs.index == COLS_INDEX}} & cols_read);
+          ({REG_DATA_WIDTH{register_hit[2*mem]}} & rows_read)
+          | ({REG_DATA_WIDTH{register_hit[2*mem+1]}} & cols_read);
 
       if (SPARE_ROWS > 0) begin : g_rows
         for (genvar slot = 0; slot < SPARE_ROWS; slot++) begin : g_slot
@@ -328,3 +326,85 @@ module mlb_mbist_repair
   end
 
 endmodule
+
+// ============================================================================
+// Load control of the repair stages
+// ============================================================================
+// The control module shares the file of the stages it drives.
+/* verilator lint_off DECLFILENAME */
+module mlb_mbist_repair_ctrl
+  import mlb_sn_pkg::*;
+#(
+  parameter int unsigned NUM_MEMS = 2
+) (
+  input logic rst_n,
+
+  // register file and chain
+  input logic                     repair_shift,
+  input logic                     bist_active,
+  input logic [MEM_INDEX_WIDTH:0] index,
+  input logic                     write,
+  input logic                     apply,
+
+  // March engine
+  input logic [MEM_INDEX_WIDTH-1:0] mem,
+  input logic                       clear,
+  input logic                       load,
+  input logic                       commit,
+  input logic                       restore,
+
+  // load selects
+  output logic take_active,
+  output logic take_write,
+  output logic take_shift,
+  output logic take_fill,
+  output logic take_copy,
+
+  // register selects and clock gate enables
+  output logic [2*NUM_MEMS-1:0] register_hit,
+  output logic [  NUM_MEMS-1:0] rows_enable,
+  output logic [  NUM_MEMS-1:0] cols_enable,
+  output logic [  NUM_MEMS-1:0] active_enable
+);
+
+  logic shift;
+
+  // ==========================================================================
+  // Load selects
+  // ==========================================================================
+  // The clock gates pick the group that loads, so a select only names the
+  // source and one select serves every memory. This holds because the
+  // sources never meet. The engine strobes come one at a time and only while
+  // the BIST runs, the register file refuses a write while the BIST runs or
+  // the chain shifts, and an update or APPLY never meets an engine strobe.
+  //
+  // The stages have no reset branch. Every gate is open in reset and every
+  // select is low, so each stage loads zeros. A reset branch would put a
+  // second reset gate in front of every bit.
+  assign shift       = repair_shift && !bist_active;
+  assign take_active = rst_n && commit;
+  assign take_write  = rst_n && write;
+  assign take_shift  = rst_n && shift;
+  assign take_fill   = rst_n && load;
+  assign take_copy   = rst_n && !load && !clear;
+
+  // ==========================================================================
+  // Register selects and clock gate enables
+  // ==========================================================================
+  for (genvar register = 0; register < 2 * NUM_MEMS; register++) begin : g_register
+    assign register_hit[register] = (index == (MEM_INDEX_WIDTH + 1)'(register));
+  end
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+    logic selected;
+    logic stage_open;
+
+    assign selected         = (mem == MEM_INDEX_WIDTH'(m));
+    assign stage_open       = !rst_n || shift || (commit && selected);
+    assign rows_enable[m]   = stage_open || (write && register_hit[2*m]);
+    assign cols_enable[m]   = stage_open || (write && register_hit[2*m+1]);
+    assign active_enable[m] = !rst_n || apply || ((clear || load || restore) && selected);
+  end
+
+endmodule
+/* verilator lint_on DECLFILENAME */
