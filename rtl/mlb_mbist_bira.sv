@@ -39,7 +39,8 @@ module mlb_mbist_bira
   localparam int unsigned STEP_WIDTH = $clog2(STEPS + 2);
   localparam int unsigned STEP_INDEX_WIDTH = (STEP_SLOTS > 1) ? $clog2(STEP_SLOTS) : 1;
   localparam int unsigned ENTRY_WIDTH = $clog2(LIST_SLOTS + 1);
-  localparam int unsigned ENTRY_INDEX_WIDTH = (LIST_SLOTS > 1) ? $clog2(LIST_SLOTS) : 1;
+
+  localparam int unsigned RANK_WIDTH = COUNT_WIDTH + 1 + COUNT_WIDTH + ROW_SLOTS * ADDR_WIDTH;
 
   localparam logic [ROW_SLOTS-1:0] ROW_PRESENT = ROW_SLOTS'((1 << SPARE_ROWS) - 1);
   localparam logic [COL_SLOTS-1:0] COL_PRESENT = COL_SLOTS'((1 << SPARE_COLS) - 1);
@@ -100,13 +101,6 @@ module mlb_mbist_bira
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic logic [COUNT_WIDTH-1:0] add_saturated(input logic [COUNT_WIDTH-1:0] left,
-                                                           input logic [COUNT_WIDTH-1:0] right);
-    logic [COUNT_WIDTH:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    return sum[COUNT_WIDTH] ? '1 : sum[COUNT_WIDTH-1:0];
-  endfunction
-
   // Magnitude compares are written as gates. Operator compares become
   // prefix adders in the flow, several times larger at these widths.
   function automatic logic addr_less(input logic [ADDR_WIDTH-1:0] left,
@@ -114,6 +108,16 @@ module mlb_mbist_bira
     logic less;
     less = 1'b0;
     for (int unsigned position = 0; position < ADDR_WIDTH; position++) begin
+      less = (!left[position] && right[position]) || (left[position] == right[position] && less);
+    end
+    return less;
+  endfunction
+
+  function automatic logic rank_less(input logic [RANK_WIDTH-1:0] left,
+                                     input logic [RANK_WIDTH-1:0] right);
+    logic less;
+    less = 1'b0;
+    for (int unsigned position = 0; position < RANK_WIDTH; position++) begin
       less = (!left[position] && right[position]) || (left[position] == right[position] && less);
     end
     return less;
@@ -129,16 +133,20 @@ module mlb_mbist_bira
     return less;
   endfunction
 
-  // set bits, saturated at three, summed as a tree
+  // Hits per address or bit position never exceed MAX_SPARES, so a count
+  // saturated at two is exact.
   function automatic logic [COUNT_WIDTH-1:0] count_hits(input logic [LIST_SLOTS-1:0] hits);
-    logic [COUNT_WIDTH-1:0] partial[2*LIST_SLOTS];
+    logic [2*LIST_SLOTS-1:0] any;
+    logic [2*LIST_SLOTS-1:0] two;
     for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
-      partial[LIST_SLOTS+slot] = COUNT_WIDTH'(hits[slot]);
+      any[LIST_SLOTS+slot] = hits[slot];
+      two[LIST_SLOTS+slot] = 1'b0;
     end
     for (int unsigned node = LIST_SLOTS - 1; node >= 1; node--) begin
-      partial[node] = add_saturated(partial[2*node], partial[2*node+1]);
+      any[node] = any[2*node] || any[2*node+1];
+      two[node] = two[2*node] || two[2*node+1] || (any[2*node] && any[2*node+1]);
     end
-    return partial[1];
+    return {two[1], any[1] && !two[1]};
   endfunction
 
   // ==========================================================================
@@ -225,8 +233,7 @@ module mlb_mbist_bira
   logic        [ STEP_WIDTH-1:0] step;
   logic        [ENTRY_WIDTH-1:0] entry;
   logic        [ STEP_SLOTS-1:0] order_steps;
-  logic        [ ADDR_WIDTH-1:0] entry_addr;
-  logic        [INDEX_WIDTH-1:0] entry_col;
+  logic        [ LIST_SLOTS-1:0] entry_select;
   logic                          entry_valid;
   logic                          entry_end;
   logic                          need_spare;
@@ -243,9 +250,11 @@ module mlb_mbist_bira
   logic        [ ADDR_WIDTH-1:0] best_row_addr    [ ROW_SLOTS];
   logic        [  COL_SLOTS-1:0] best_col_enable;
   logic        [INDEX_WIDTH-1:0] best_col_index   [ COL_SLOTS];
+  logic                          best_clear;
   logic        [ ADDR_WIDTH-1:0] sorted_row_addr  [ ROW_SLOTS];
   logic        [INDEX_WIDTH-1:0] sorted_col_index [ COL_SLOTS];
-  logic                          rows_lower;
+  logic        [ RANK_WIDTH-1:0] candidate_rank;
+  logic        [ RANK_WIDTH-1:0] best_rank;
   logic        [COUNT_WIDTH-1:0] candidate_rows;
   logic        [COUNT_WIDTH-1:0] candidate_cols;
   logic        [COUNT_WIDTH-1:0] best_rows;
@@ -344,10 +353,27 @@ module mlb_mbist_bira
   // Compare against spares and list
   // ==========================================================================
   // The cover checks compare the record while collecting and the list entry
-  // while searching.
-  assign searching    = (state == BIRA_SEARCH);
-  assign operand_addr = searching ? entry_addr : record_addr;
-  assign operand_col  = searching ? entry_col : record_low;
+  // while searching. The operand is one AND-OR over the record and the
+  // decoded entries, which maps to fewer cells than an indexed multiplexer
+  // behind a select. The valid bit is part of each entry's select, so that an
+  // empty slot, whose fields have no reset, reads as zero and no unknown value
+  // reaches the search in a four-state simulation of the netlist.
+  assign searching = (state == BIRA_SEARCH);
+
+  for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_select
+    assign entry_select[slot] = searching && list_valid[slot] && (entry == ENTRY_WIDTH'(slot));
+  end
+
+  always_comb begin
+    operand_addr = searching ? '0 : record_addr;
+    operand_col  = searching ? '0 : record_low;
+    for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
+      operand_addr |= entry_select[slot] ? list_addr[slot] : '0;
+      operand_col |= entry_select[slot] ? list_col[slot] : '0;
+    end
+  end
+
+  assign entry_valid = |entry_select;
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_hit
     assign addr_hit[slot] = list_valid[slot] && (list_addr[slot] == record_addr);
@@ -403,24 +429,6 @@ module mlb_mbist_bira
   // run out is skipped without moving on. entry == LIST_SLOTS closes a
   // covering order.
   assign entry_end = (entry == ENTRY_WIDTH'(LIST_SLOTS));
-
-  // The entry is read as an AND-OR over the decoded index, which maps to
-  // fewer cells than an indexed multiplexer in this flow. The valid bit is
-  // part of the select, so that an empty slot, whose fields have no reset,
-  // reads as zero and no unknown value reaches the search in a four-state
-  // simulation of the netlist.
-  always_comb begin
-    entry_valid = 1'b0;
-    entry_addr  = '0;
-    entry_col   = '0;
-    for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
-      if ((entry[ENTRY_INDEX_WIDTH-1:0] == ENTRY_INDEX_WIDTH'(slot)) && list_valid[slot]) begin
-        entry_valid = 1'b1;
-        entry_addr |= list_addr[slot];
-        entry_col |= list_col[slot];
-      end
-    end
-  end
 
   assign need_spare = !entry_end && entry_valid && !row_covered && !low_covered;
   assign order_fail = need_spare && (step == STEP_WIDTH'(STEPS));
@@ -506,20 +514,23 @@ module mlb_mbist_bira
   // ==========================================================================
   // Rows and columns of the candidate sorted ascending, then compared with the
   // best: fewer spares, then more rows, then lower row addresses. Equal rows
-  // with equal totals imply equal columns, so columns need no compare.
+  // with equal totals imply equal columns, so columns need no compare. The
+  // rank puts the total above the missing rows above the sorted addresses,
+  // so that one magnitude compare orders the whole preference.
+
   if (ROW_SLOTS > 1) begin : g_row_sort
     logic swap;
     assign swap = row_enable[1] && addr_less(row_addr[1], row_addr[0]);
     assign sorted_row_addr[0] = swap ? row_addr[1] : row_addr[0];
     assign sorted_row_addr[1] = swap ? row_addr[0] : row_addr[1];
-    assign rows_lower = addr_less(
-        sorted_row_addr[0], best_row_addr[0]
-    ) || (sorted_row_addr[0] == best_row_addr[0] && addr_less(
-        sorted_row_addr[1], best_row_addr[1]
-    ));
+    assign candidate_rank = {
+      candidate_total, ~candidate_rows, sorted_row_addr[0], sorted_row_addr[1]
+    };
+    assign best_rank = {best_total, ~best_rows, best_row_addr[0], best_row_addr[1]};
   end else begin : g_row_single
     assign sorted_row_addr[0] = row_addr[0];
-    assign rows_lower         = addr_less(sorted_row_addr[0], best_row_addr[0]);
+    assign candidate_rank     = {candidate_total, ~candidate_rows, sorted_row_addr[0]};
+    assign best_rank          = {best_total, ~best_rows, best_row_addr[0]};
   end
 
   if (COL_SLOTS > 1) begin : g_col_sort
@@ -531,17 +542,14 @@ module mlb_mbist_bira
     assign sorted_col_index[0] = col_index[0];
   end
 
-  assign candidate_rows = COUNT_WIDTH'($countones(row_enable));
-  assign candidate_cols = COUNT_WIDTH'($countones(col_enable));
-  assign best_rows = COUNT_WIDTH'($countones(best_row_enable));
-  assign best_cols = COUNT_WIDTH'($countones(best_col_enable));
-  assign candidate_total = {1'b0, candidate_rows} + {1'b0, candidate_cols};
-  assign best_total = {1'b0, best_rows} + {1'b0, best_cols};
+  assign candidate_rows   = COUNT_WIDTH'($countones(row_enable));
+  assign candidate_cols   = COUNT_WIDTH'($countones(col_enable));
+  assign best_rows        = COUNT_WIDTH'($countones(best_row_enable));
+  assign best_cols        = COUNT_WIDTH'($countones(best_col_enable));
+  assign candidate_total  = {1'b0, candidate_rows} + {1'b0, candidate_cols};
+  assign best_total       = {1'b0, best_rows} + {1'b0, best_cols};
 
-  assign candidate_better = !best_valid || (candidate_total < best_total)
-                            || (candidate_total == best_total
-                                && (candidate_rows > best_rows
-                                    || (candidate_rows == best_rows && rows_lower)));
+  assign candidate_better = !best_valid || rank_less(candidate_rank, best_rank);
 
   // ==========================================================================
   // Control
@@ -724,27 +732,18 @@ module mlb_mbist_bira
     end
   end
 
-  assign best_load = searching && !no_repair && order_pass && candidate_better;
+  // best allocation, emptied by reset and pass_start
+  assign best_load  = searching && !no_repair && order_pass && candidate_better;
+  assign best_clear = !rst_n || ra.pass_start;
 
   mlb_clock_gate u_best_gate (
     .clk_i   (clk),
-    .enable_i(!rst_n || ra.pass_start || best_load),
+    .enable_i(best_clear || best_load),
     .clk_o   (best_clk)
   );
 
-  // best allocation, emptied by reset and pass_start
   always_ff @(posedge best_clk) begin
-    if (!rst_n) begin
-      best_valid      <= 1'b0;
-      best_row_enable <= '0;
-      best_col_enable <= '0;
-      for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
-        best_row_addr[slot] <= '0;
-      end
-      for (int unsigned slot = 0; slot < COL_SLOTS; slot++) begin
-        best_col_index[slot] <= '0;
-      end
-    end else if (ra.pass_start) begin
+    if (best_clear) begin
       best_valid      <= 1'b0;
       best_row_enable <= '0;
       best_col_enable <= '0;
