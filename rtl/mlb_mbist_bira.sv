@@ -517,7 +517,6 @@ module mlb_mbist_bira
   // with equal totals imply equal columns, so columns need no compare. The
   // rank puts the total above the missing rows above the sorted addresses,
   // so that one magnitude compare orders the whole preference.
-
   if (ROW_SLOTS > 1) begin : g_row_sort
     logic swap;
     assign swap = row_enable[1] && addr_less(row_addr[1], row_addr[0]);
