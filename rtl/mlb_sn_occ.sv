@@ -13,96 +13,60 @@ module mlb_sn_occ
   output logic             core_scan_en
 );
 
-  typedef enum logic [2:0] {
-    OCC_IDLE,
-    OCC_SHIFT,
-    OCC_SHIFT_CAPTURE,
-    OCC_SETTLE,
-    OCC_LAUNCH,
-    OCC_CAPTURE,
-    OCC_RELOAD
-  } occ_state_e;
+  localparam int unsigned PHASE_WIDTH = SETTLE_WIDTH + 1;
 
-  occ_state_e                    state;
-  occ_state_e                    state_next;
-  logic       [SETTLE_WIDTH-1:0] count;
-  logic       [SETTLE_WIDTH-1:0] count_next;
-  logic                          pulse_next;
-  logic                          gate_enable;
-  logic                          capture_window;
+  // phase values counted down to the reload
+  localparam logic [PHASE_WIDTH-1:0] PHASE_IDLE = PHASE_WIDTH'(0);
+  localparam logic [PHASE_WIDTH-1:0] PHASE_RELOAD = PHASE_WIDTH'(1);
+  localparam logic [PHASE_WIDTH-1:0] PHASE_SHIFT = PHASE_WIDTH'(2);
+  localparam logic [PHASE_WIDTH-1:0] PHASE_LAUNCH = PHASE_WIDTH'(3);
+  localparam logic [PHASE_WIDTH-1:0] PHASE_SETTLED = PHASE_WIDTH'(4);
+
+  logic [PHASE_WIDTH-1:0] phase;
+  logic [PHASE_WIDTH-1:0] phase_next;
+  logic                   pulse_next;
+  logic                   window_next;
+  logic                   gate_enable;
+  logic                   capture_window;
 
   // ==========================================================================
   // Pulse sequence
   // ==========================================================================
-  // count holds the settle cycles left before the launch pulse, counted
-  // down to one
+  // phase counts the cycles left to the reload cycle. A capture sequence
+  // starts at SETTLE + 4, so it passes the launch and capture phases after
+  // SETTLE settle cycles, and a shift alone starts at the shift phase.
   always_comb begin
-    state_next = state;
-    count_next = count;
-    pulse_next = 1'b0;
-
-    unique case (state)
-      OCC_IDLE: begin
-        if (scan.shift) begin
-          state_next = scan.capture ? OCC_SHIFT_CAPTURE : OCC_SHIFT;
-          pulse_next = 1'b1;
-        end
+    phase_next = phase - 1'b1;
+    if (phase == PHASE_IDLE) begin
+      phase_next = PHASE_IDLE;
+      if (scan.shift) begin
+        phase_next = scan.capture ? PHASE_WIDTH'(cfg.settle) + PHASE_SETTLED : PHASE_SHIFT;
       end
-
-      OCC_SHIFT: begin
-        state_next = OCC_RELOAD;
-      end
-
-      OCC_SHIFT_CAPTURE: begin
-        state_next = OCC_SETTLE;
-        count_next = cfg.settle;
-      end
-
-      OCC_SETTLE: begin
-        if (count == SETTLE_WIDTH'(1)) begin
-          state_next = OCC_LAUNCH;
-          pulse_next = 1'b1;
-        end else begin
-          count_next = count - 1'b1;
-        end
-      end
-
-      // the capture pulse is committed with the launch pulse
-      OCC_LAUNCH: begin
-        state_next = OCC_CAPTURE;
-        pulse_next = 1'b1;
-      end
-
-      OCC_CAPTURE: begin
-        state_next = OCC_RELOAD;
-      end
-
-      OCC_RELOAD: begin
-        state_next = OCC_IDLE;
-      end
-
-      default: begin
-        state_next = OCC_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state          <= OCC_IDLE;
-      count          <= '0;
-      gate_enable    <= 1'b0;
-      capture_window <= 1'b0;
-    end else begin
-      state          <= state_next;
-      count          <= count_next;
-      gate_enable    <= !cfg.hold || pulse_next;
-      capture_window <= (state == OCC_SETTLE) || (state == OCC_LAUNCH) || (state == OCC_CAPTURE);
     end
   end
 
-  assign scan.busy    = (state != OCC_IDLE);
-  assign scan.reload  = (state == OCC_RELOAD);
+  assign pulse_next = ((phase == PHASE_IDLE) && scan.shift) || (phase == PHASE_SETTLED)
+      || (phase == PHASE_LAUNCH);
+
+  // The window opens after the shift pulse of a capture sequence and closes
+  // with the reload. The shift pulse cycle is the only one with the gate
+  // open and the window closed.
+  assign window_next = (phase >= PHASE_SHIFT) && (capture_window || !gate_enable);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase          <= PHASE_IDLE;
+      gate_enable    <= 1'b0;
+      capture_window <= 1'b0;
+    end else begin
+      phase          <= phase_next;
+      gate_enable    <= !cfg.hold || pulse_next;
+      capture_window <= window_next;
+    end
+  end
+
+  assign scan.busy    = (phase != PHASE_IDLE);
+  assign scan.reload  = (phase == PHASE_RELOAD);
 
   // Scan enable follows scan_active combinationally, so that it rises and
   // falls at the same edges as the register file's flop.

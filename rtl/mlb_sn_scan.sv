@@ -25,9 +25,9 @@ module mlb_sn_scan
   localparam int unsigned CHUNK_INDEX_WIDTH = $clog2(TAIL_CHUNKS);
   localparam int unsigned TAIL_SLOT_BITS = (1 << CHUNK_INDEX_WIDTH) * BUS_WIDTH;
 
-  // last unload bit, in slice words and bits before the offset
-  localparam int unsigned END_WORD = (NUM_CHANNELS - 1) / BUS_WIDTH;
-  localparam int unsigned END_BIT = (NUM_CHANNELS - 1) % BUS_WIDTH;
+  // payload bit after the last unload bit, in slice words and bits past the offset
+  localparam int unsigned STOP_WORD = NUM_CHANNELS / BUS_WIDTH;
+  localparam int unsigned STOP_BIT = NUM_CHANNELS % BUS_WIDTH;
 
   // slice layout in COMPARE mode
   localparam int unsigned EXPECT_BASE = NUM_CHANNELS;
@@ -93,10 +93,10 @@ module mlb_sn_scan
   logic                             tails_load;
   logic [         NUM_CHANNELS-1:0] tails;
   logic [            BUS_WIDTH-1:0] unload_bits;
-  logic [         WORD_BIT_WIDTH:0] slice_end;
-  logic                             end_wraps;
-  logic                             end_word;
-  logic [       WORD_BIT_WIDTH-1:0] end_bit;
+  logic [         WORD_BIT_WIDTH:0] slice_stop;
+  logic                             stop_wraps;
+  logic                             stop_word;
+  logic [       WORD_BIT_WIDTH-1:0] stop_bit;
   logic                             unload_on;
   logic [            BUS_WIDTH-1:0] unload_mask;
 
@@ -104,6 +104,10 @@ module mlb_sn_scan
   logic                             record_clk;
   logic                             record_load;
   logic                             record_clear;
+  logic                             counters_zero;
+  logic                             recorded;
+  logic                             packets_clk;
+  logic                             fails_clk;
   logic [    SCAN_PACKET_WIDTH-1:0] packets;
   logic [SCAN_FAIL_COUNT_WIDTH-1:0] fail_count;
   logic [    SCAN_PACKET_WIDTH-1:0] packets_carry;
@@ -147,7 +151,7 @@ module mlb_sn_scan
   // scan_active, once the scan-out register holds the tails. A first slice
   // word while the host is enabled but not ready, in the entry or inside the
   // spacing window, is an overrun.
-  assign ready = cfg.scan_enabled && active_seen && tails_valid && !overrun_seen;
+  assign ready = cfg.scan_enabled && tails_valid && !overrun_seen;
   assign blocked = occ.busy || busy_seen;
   assign first_word = slice_word[0];
   assign take_first = ready && !blocked;
@@ -229,15 +233,16 @@ module mlb_sn_scan
   end
 
   // Registers that load on a rare enable sit behind their own clock gate,
-  // which costs less than a hold mux per bit. Reset opens every gate.
+  // which costs less than a hold mux per bit. core_scan_in has no reset,
+  // because the core samples it only at a shift pulse, after its first load.
   mlb_clock_gate u_shift_gate (
     .clk_i   (clk),
-    .enable_i(!rst_n || done),
+    .enable_i(done),
     .clk_o   (shift_clk)
   );
 
   always_ff @(posedge shift_clk) begin
-    core_scan_in <= {NUM_CHANNELS{rst_n}} & scan_in_next;
+    core_scan_in <= scan_in_next;
   end
 
   // ==========================================================================
@@ -328,16 +333,16 @@ module mlb_sn_scan
   assign word_rotated = rotate_down(rotate_in, bit_offset);
 
   // mask of the word at the link input
-  assign slice_end = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(END_BIT);
-  assign end_wraps = slice_end[WORD_BIT_WIDTH];
-  assign end_bit = slice_end[WORD_BIT_WIDTH-1:0];
+  assign slice_stop = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(STOP_BIT);
+  assign stop_wraps = slice_stop[WORD_BIT_WIDTH];
+  assign stop_bit = slice_stop[WORD_BIT_WIDTH-1:0];
   assign unload_on = word_take && (cfg.mode == MODE_UNLOAD)
-      && ((slice_word[END_WORD:0] != '0) || (end_wraps && slice_word[END_WORD+1]));
-  assign end_word = end_wraps ? slice_word[END_WORD+1] : slice_word[END_WORD];
+      && ((slice_word[STOP_WORD:0] != '0) || (stop_wraps && slice_word[STOP_WORD+1]));
+  assign stop_word = stop_wraps ? slice_word[STOP_WORD+1] : slice_word[STOP_WORD];
 
   assign unload_mask = {BUS_WIDTH{unload_on}}
       & (first_word ? ({BUS_WIDTH{1'b1}} << bit_offset) : '1)
-      & (end_word ? ({BUS_WIDTH{1'b1}} >> ~end_bit) : '1);
+      & (stop_word ? ({BUS_WIDTH{1'b1}} >> ~stop_bit >> 1) : '1);
 
   assign link.unload_bits = unload_bits;
   assign link.unload_mask = unload_mask;
@@ -348,22 +353,25 @@ module mlb_sn_scan
   // The slice's results count one edge after its last word, at edge L + 1.
   // The fail register holds its value until the next slice, which the
   // spacing rule keeps at least three cycles away.
+  // The pulse sequence of a shift starts the cycle after done, so the first
+  // busy cycle is the count cycle.
   assign failing = (cfg.mode == MODE_COMPARE) && (fail_slice != '0);
+  assign counted = occ.busy && !busy_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counted         <= 1'b0;
       overrun_flagged <= 1'b0;
     end else begin
-      counted         <= done;
       overrun_flagged <= overrun_now;
     end
   end
 
-  // saturating ripple counters, the count enters as the carry
+  // saturating counters, each behind a clock gate that a clear also opens
+  assign counters_zero = !rst_n || cfg.clear;
+
   always_comb begin
     logic carry;
-    carry = counted && !(&packets);
+    carry = 1'b1;
     for (int unsigned i = 0; i < SCAN_PACKET_WIDTH; i++) begin
       packets_carry[i] = carry;
       carry            = carry && packets[i];
@@ -372,24 +380,46 @@ module mlb_sn_scan
 
   always_comb begin
     logic carry;
-    carry = counted && failing && !(&fail_count);
+    carry = 1'b1;
     for (int unsigned i = 0; i < SCAN_FAIL_COUNT_WIDTH; i++) begin
       fails_carry[i] = carry;
       carry          = carry && fail_count[i];
     end
   end
 
+  mlb_clock_gate u_packets_gate (
+    .clk_i   (clk),
+    .enable_i(counters_zero || (counted && !(&packets))),
+    .clk_o   (packets_clk)
+  );
+
+  mlb_clock_gate u_fails_gate (
+    .clk_i   (clk),
+    .enable_i(counters_zero || (counted && failing && !(&fail_count))),
+    .clk_o   (fails_clk)
+  );
+
+  always_ff @(posedge packets_clk) begin
+    packets <= {SCAN_PACKET_WIDTH{!counters_zero}} & (packets ^ packets_carry);
+  end
+
+  always_ff @(posedge fails_clk) begin
+    fail_count <= {SCAN_FAIL_COUNT_WIDTH{!counters_zero}} & (fail_count ^ fails_carry);
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.clear) begin
-      packets      <= '0;
-      fail_count   <= '0;
+    if (counters_zero) begin
+      recorded <= 1'b0;
+    end else if (counted && failing) begin
+      recorded <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counters_zero) begin
       overrun_seen <= 1'b0;
-    end else begin
-      packets    <= packets ^ packets_carry;
-      fail_count <= fail_count ^ fails_carry;
-      if (overrun_flagged) begin
-        overrun_seen <= 1'b1;
-      end
+    end else if (overrun_flagged) begin
+      overrun_seen <= 1'b1;
     end
   end
 
@@ -403,7 +433,7 @@ module mlb_sn_scan
     end
   end
 
-  assign record_load = counted && failing && (fail_count == '0);
+  assign record_load = counted && failing && !recorded;
 
   mlb_clock_gate u_record_gate (
     .clk_i   (clk),
