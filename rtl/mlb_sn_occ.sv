@@ -45,8 +45,8 @@ module mlb_sn_occ
     end
   end
 
-  assign pulse_next = ((phase == PHASE_IDLE) && scan.shift) || (phase == PHASE_SETTLED)
-      || (phase == PHASE_LAUNCH);
+  assign pulse_next = ((phase == PHASE_IDLE) && scan.shift)
+      || ((phase >= PHASE_LAUNCH) && (phase <= PHASE_SETTLED));
 
   // The window opens after the shift pulse of a capture sequence and closes
   // with the reload. The shift pulse cycle is the only one with the gate

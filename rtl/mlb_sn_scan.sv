@@ -57,6 +57,7 @@ module mlb_sn_scan
   logic [       WORD_BIT_WIDTH-1:0] bit_offset;
   logic [       POSITION_WIDTH-1:0] word_offset;
   logic [            BUS_WIDTH-1:0] wrap;
+  logic [            BUS_WIDTH-1:0] head;
 
   logic [          SLICE_WORDS-1:0] slice_word;
   logic [          SLICE_WORDS-1:1] slice_later;
@@ -91,7 +92,6 @@ module mlb_sn_scan
   logic [         NUM_CHANNELS-1:0] fail_next;
 
   logic                             tails_load;
-  logic [         NUM_CHANNELS-1:0] tails;
   logic [            BUS_WIDTH-1:0] unload_bits;
   logic [         WORD_BIT_WIDTH:0] slice_stop;
   logic                             stop_wraps;
@@ -122,7 +122,8 @@ module mlb_sn_scan
   assign word_offset                 = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
 
   // slice bit j of a word group comes from the next word where wrap[j] is set
-  assign wrap                        = ~({BUS_WIDTH{1'b1}} >> bit_offset);
+  assign head                        = {BUS_WIDTH{1'b1}} << bit_offset;
+  assign wrap                        = ~reverse(head);
 
   // The offset bits above the word offset are zero, because a slice outside
   // the payload is refused. Later slice words follow the first through a
@@ -169,14 +170,10 @@ module mlb_sn_scan
       busy_seen       <= 1'b0;
       taking          <= 1'b0;
       overrun_pending <= 1'b0;
-      capture         <= 1'b0;
     end else begin
       active_seen <= cfg.scan_active;
       tails_valid <= active_seen && cfg.scan_active;
       busy_seen   <= occ.busy;
-      if (link.start) begin
-        capture <= link.capture;
-      end
       if (link.start || !cfg.scan_active || (link.word_valid && link.last)) begin
         taking <= 1'b0;
       end else if (link.word_valid && first_word) begin
@@ -193,6 +190,12 @@ module mlb_sn_scan
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (link.start) begin
+      capture <= link.capture;
+    end
+  end
+
   assign occ.shift   = done;
   assign occ.capture = capture;
   assign cfg.busy    = done || occ.busy;
@@ -202,6 +205,11 @@ module mlb_sn_scan
   // ==========================================================================
   // An expected bit is folded with its tail on arrival and the care bit
   // masks the result, so a COMPARE slice needs two channel-wide registers.
+  // The core clock is stopped from the reload to the slice's own shift
+  // pulse, so core_scan_out holds the loaded tails while the slice arrives.
+  // A scan-in or expected bit that comes from the next word also loads from
+  // its own word first. The later load overwrites it before it is used, and
+  // no care bit arrives in between, so a plain OR replaces the word select.
   assign slice_take  = {SLICE_WORDS{word_take}} & slice_word;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
@@ -213,16 +221,16 @@ module mlb_sn_scan
     logic expect_hit;
     logic care_hit;
 
-    assign scan_in_hit = wrap[SCAN_IN_BIT%BUS_WIDTH] ?
-        slice_take[SCAN_IN_BIT/BUS_WIDTH+1] : slice_take[SCAN_IN_BIT/BUS_WIDTH];
-    assign expect_hit = wrap[EXPECT_BIT%BUS_WIDTH] ?
-        slice_take[EXPECT_BIT/BUS_WIDTH+1] : slice_take[EXPECT_BIT/BUS_WIDTH];
+    assign scan_in_hit = slice_take[SCAN_IN_BIT/BUS_WIDTH]
+        || (wrap[SCAN_IN_BIT%BUS_WIDTH] && slice_take[SCAN_IN_BIT/BUS_WIDTH+1]);
+    assign expect_hit = slice_take[EXPECT_BIT/BUS_WIDTH]
+        || (wrap[EXPECT_BIT%BUS_WIDTH] && slice_take[EXPECT_BIT/BUS_WIDTH+1]);
     assign care_hit = wrap[CARE_BIT%BUS_WIDTH] ?
         slice_take[CARE_BIT/BUS_WIDTH+1] : slice_take[CARE_BIT/BUS_WIDTH];
 
     assign scan_in_next[c] = scan_in_hit ? word_rotated[SCAN_IN_BIT%BUS_WIDTH] : scan_in_slice[c];
     assign expect_next[c] = expect_hit ?
-        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ tails[c]) : fail_slice[c];
+        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ core_scan_out[c]) : fail_slice[c];
     assign fail_next[c] = care_hit ?
         (expect_next[c] && word_rotated[CARE_BIT%BUS_WIDTH]) : expect_next[c];
   end
@@ -254,14 +262,21 @@ module mlb_sn_scan
 
   if (TAIL_CHUNKS == 1) begin : g_shared_rotator
     // The loading tails pass through the slice rotator, which is idle in a
-    // load cycle. UNLOAD holds them at their payload bit positions, which
-    // are the unload bits of every slice word, and COMPARE in channel order.
-    // The tails are reversed on the way in and out, which turns the rotation
-    // toward bit 0 into one toward the top, so the amount never changes.
+    // load cycle, and are held at their payload bit positions, which are the
+    // unload bits of every slice word. The tails are reversed on the way in
+    // and out, which turns the rotation toward bit 0 into one toward the
+    // top, so the amount never changes. The word bits that share the rotator
+    // with them land outside the mask. COMPARE needs no copy.
     logic                 held_clk;
     logic [BUS_WIDTH-1:0] held;
 
-    assign rotate_in = tails_load ? reverse(BUS_WIDTH'(core_scan_out)) : link.word;
+    always_comb begin
+      rotate_in = link.word;
+      if (tails_load) begin
+        rotate_in[BUS_WIDTH-1-:NUM_CHANNELS] =
+            reverse(BUS_WIDTH'(core_scan_out)) [BUS_WIDTH-1-:NUM_CHANNELS];
+      end
+    end
 
     mlb_clock_gate u_tails_gate (
       .clk_i   (clk),
@@ -270,10 +285,9 @@ module mlb_sn_scan
     );
 
     always_ff @(posedge held_clk) begin
-      held <= (cfg.mode == MODE_UNLOAD) ? reverse(word_rotated) : BUS_WIDTH'(core_scan_out);
+      held <= reverse(word_rotated);
     end
 
-    assign tails       = held[NUM_CHANNELS-1:0];
     assign unload_bits = held;
   end else begin : g_chunk_rotator
     // Bits for the next payload word are registered one cycle ahead. The
@@ -326,8 +340,6 @@ module mlb_sn_scan
     always_ff @(posedge clk) begin
       unload_bits <= bits_next;
     end
-
-    assign tails = tails_held;
   end
 
   assign word_rotated = rotate_down(rotate_in, bit_offset);
@@ -341,7 +353,7 @@ module mlb_sn_scan
   assign stop_word = stop_wraps ? slice_word[STOP_WORD+1] : slice_word[STOP_WORD];
 
   assign unload_mask = {BUS_WIDTH{unload_on}}
-      & (first_word ? ({BUS_WIDTH{1'b1}} << bit_offset) : '1)
+      & (first_word ? head : '1)
       & (stop_word ? ({BUS_WIDTH{1'b1}} >> ~stop_bit >> 1) : '1);
 
   assign link.unload_bits = unload_bits;
