@@ -49,8 +49,8 @@ module mlb_sn_occ
       || ((phase >= PHASE_LAUNCH) && (phase <= PHASE_SETTLED));
 
   // The window opens after the shift pulse of a capture sequence and closes
-  // with the reload. The shift pulse cycle is the only one with the gate
-  // open and the window closed.
+  // with the reload. While the core is held, the shift pulse cycle is the
+  // only busy cycle with the gate open and the window closed.
   assign window_next = (phase >= PHASE_SHIFT) && (capture_window || !gate_enable);
 
   always_ff @(posedge clk) begin

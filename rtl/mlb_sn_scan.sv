@@ -266,7 +266,7 @@ module mlb_sn_scan
     // unload bits of every slice word. The tails are reversed on the way in
     // and out, which turns the rotation toward bit 0 into one toward the
     // top, so the amount never changes. The word bits that share the rotator
-    // with them land outside the mask. COMPARE needs no copy.
+    // with them land outside the mask. COMPARE reads core_scan_out itself.
     logic                 held_clk;
     logic [BUS_WIDTH-1:0] held;
 
@@ -419,6 +419,7 @@ module mlb_sn_scan
     fail_count <= {SCAN_FAIL_COUNT_WIDTH{!counters_zero}} & (fail_count ^ fails_carry);
   end
 
+  // first fail since the clear
   always_ff @(posedge clk) begin
     if (counters_zero) begin
       recorded <= 1'b0;
