@@ -25,9 +25,9 @@ module mlb_sn_scan
   localparam int unsigned CHUNK_INDEX_WIDTH = $clog2(TAIL_CHUNKS);
   localparam int unsigned TAIL_SLOT_BITS = (1 << CHUNK_INDEX_WIDTH) * BUS_WIDTH;
 
-  // last unload bit, in slice words and bits before the offset
-  localparam int unsigned END_WORD = (NUM_CHANNELS - 1) / BUS_WIDTH;
-  localparam int unsigned END_BIT = (NUM_CHANNELS - 1) % BUS_WIDTH;
+  // payload bit after the last unload bit, in slice words and bits past the offset
+  localparam int unsigned STOP_WORD = NUM_CHANNELS / BUS_WIDTH;
+  localparam int unsigned STOP_BIT = NUM_CHANNELS % BUS_WIDTH;
 
   // slice layout in COMPARE mode
   localparam int unsigned EXPECT_BASE = NUM_CHANNELS;
@@ -57,6 +57,7 @@ module mlb_sn_scan
   logic [       WORD_BIT_WIDTH-1:0] bit_offset;
   logic [       POSITION_WIDTH-1:0] word_offset;
   logic [            BUS_WIDTH-1:0] wrap;
+  logic [            BUS_WIDTH-1:0] head;
 
   logic [          SLICE_WORDS-1:0] slice_word;
   logic [          SLICE_WORDS-1:1] slice_later;
@@ -91,12 +92,11 @@ module mlb_sn_scan
   logic [         NUM_CHANNELS-1:0] fail_next;
 
   logic                             tails_load;
-  logic [         NUM_CHANNELS-1:0] tails;
   logic [            BUS_WIDTH-1:0] unload_bits;
-  logic [         WORD_BIT_WIDTH:0] slice_end;
-  logic                             end_wraps;
-  logic                             end_word;
-  logic [       WORD_BIT_WIDTH-1:0] end_bit;
+  logic [         WORD_BIT_WIDTH:0] slice_stop;
+  logic                             stop_wraps;
+  logic                             stop_word;
+  logic [       WORD_BIT_WIDTH-1:0] stop_bit;
   logic                             unload_on;
   logic [            BUS_WIDTH-1:0] unload_mask;
 
@@ -104,6 +104,10 @@ module mlb_sn_scan
   logic                             record_clk;
   logic                             record_load;
   logic                             record_clear;
+  logic                             counters_zero;
+  logic                             recorded;
+  logic                             packets_clk;
+  logic                             fails_clk;
   logic [    SCAN_PACKET_WIDTH-1:0] packets;
   logic [SCAN_FAIL_COUNT_WIDTH-1:0] fail_count;
   logic [    SCAN_PACKET_WIDTH-1:0] packets_carry;
@@ -118,7 +122,8 @@ module mlb_sn_scan
   assign word_offset                 = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
 
   // slice bit j of a word group comes from the next word where wrap[j] is set
-  assign wrap                        = ~({BUS_WIDTH{1'b1}} >> bit_offset);
+  assign head                        = {BUS_WIDTH{1'b1}} << bit_offset;
+  assign wrap                        = ~reverse(head);
 
   // The offset bits above the word offset are zero, because a slice outside
   // the payload is refused. Later slice words follow the first through a
@@ -147,7 +152,7 @@ module mlb_sn_scan
   // scan_active, once the scan-out register holds the tails. A first slice
   // word while the host is enabled but not ready, in the entry or inside the
   // spacing window, is an overrun.
-  assign ready = cfg.scan_enabled && active_seen && tails_valid && !overrun_seen;
+  assign ready = cfg.scan_enabled && tails_valid && !overrun_seen;
   assign blocked = occ.busy || busy_seen;
   assign first_word = slice_word[0];
   assign take_first = ready && !blocked;
@@ -165,14 +170,10 @@ module mlb_sn_scan
       busy_seen       <= 1'b0;
       taking          <= 1'b0;
       overrun_pending <= 1'b0;
-      capture         <= 1'b0;
     end else begin
       active_seen <= cfg.scan_active;
       tails_valid <= active_seen && cfg.scan_active;
       busy_seen   <= occ.busy;
-      if (link.start) begin
-        capture <= link.capture;
-      end
       if (link.start || !cfg.scan_active || (link.word_valid && link.last)) begin
         taking <= 1'b0;
       end else if (link.word_valid && first_word) begin
@@ -189,6 +190,12 @@ module mlb_sn_scan
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (link.start) begin
+      capture <= link.capture;
+    end
+  end
+
   assign occ.shift   = done;
   assign occ.capture = capture;
   assign cfg.busy    = done || occ.busy;
@@ -198,6 +205,11 @@ module mlb_sn_scan
   // ==========================================================================
   // An expected bit is folded with its tail on arrival and the care bit
   // masks the result, so a COMPARE slice needs two channel-wide registers.
+  // The core clock is stopped from the reload to the slice's own shift
+  // pulse, so core_scan_out holds the loaded tails while the slice arrives.
+  // A scan-in or expected bit that comes from the next word also loads from
+  // its own word first. The later load overwrites it before it is used, and
+  // no care bit arrives in between, so a plain OR replaces the word select.
   assign slice_take  = {SLICE_WORDS{word_take}} & slice_word;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
@@ -209,16 +221,16 @@ module mlb_sn_scan
     logic expect_hit;
     logic care_hit;
 
-    assign scan_in_hit = wrap[SCAN_IN_BIT%BUS_WIDTH] ?
-        slice_take[SCAN_IN_BIT/BUS_WIDTH+1] : slice_take[SCAN_IN_BIT/BUS_WIDTH];
-    assign expect_hit = wrap[EXPECT_BIT%BUS_WIDTH] ?
-        slice_take[EXPECT_BIT/BUS_WIDTH+1] : slice_take[EXPECT_BIT/BUS_WIDTH];
+    assign scan_in_hit = slice_take[SCAN_IN_BIT/BUS_WIDTH]
+        || (wrap[SCAN_IN_BIT%BUS_WIDTH] && slice_take[SCAN_IN_BIT/BUS_WIDTH+1]);
+    assign expect_hit = slice_take[EXPECT_BIT/BUS_WIDTH]
+        || (wrap[EXPECT_BIT%BUS_WIDTH] && slice_take[EXPECT_BIT/BUS_WIDTH+1]);
     assign care_hit = wrap[CARE_BIT%BUS_WIDTH] ?
         slice_take[CARE_BIT/BUS_WIDTH+1] : slice_take[CARE_BIT/BUS_WIDTH];
 
     assign scan_in_next[c] = scan_in_hit ? word_rotated[SCAN_IN_BIT%BUS_WIDTH] : scan_in_slice[c];
     assign expect_next[c] = expect_hit ?
-        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ tails[c]) : fail_slice[c];
+        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ core_scan_out[c]) : fail_slice[c];
     assign fail_next[c] = care_hit ?
         (expect_next[c] && word_rotated[CARE_BIT%BUS_WIDTH]) : expect_next[c];
   end
@@ -229,15 +241,16 @@ module mlb_sn_scan
   end
 
   // Registers that load on a rare enable sit behind their own clock gate,
-  // which costs less than a hold mux per bit. Reset opens every gate.
+  // which costs less than a hold mux per bit. core_scan_in has no reset,
+  // because the core samples it only at a shift pulse, after its first load.
   mlb_clock_gate u_shift_gate (
     .clk_i   (clk),
-    .enable_i(!rst_n || done),
+    .enable_i(done),
     .clk_o   (shift_clk)
   );
 
   always_ff @(posedge shift_clk) begin
-    core_scan_in <= {NUM_CHANNELS{rst_n}} & scan_in_next;
+    core_scan_in <= scan_in_next;
   end
 
   // ==========================================================================
@@ -249,14 +262,21 @@ module mlb_sn_scan
 
   if (TAIL_CHUNKS == 1) begin : g_shared_rotator
     // The loading tails pass through the slice rotator, which is idle in a
-    // load cycle. UNLOAD holds them at their payload bit positions, which
-    // are the unload bits of every slice word, and COMPARE in channel order.
-    // The tails are reversed on the way in and out, which turns the rotation
-    // toward bit 0 into one toward the top, so the amount never changes.
+    // load cycle, and are held at their payload bit positions, which are the
+    // unload bits of every slice word. The tails are reversed on the way in
+    // and out, which turns the rotation toward bit 0 into one toward the
+    // top, so the amount never changes. The word bits that share the rotator
+    // with them land outside the mask. COMPARE reads core_scan_out itself.
     logic                 held_clk;
     logic [BUS_WIDTH-1:0] held;
 
-    assign rotate_in = tails_load ? reverse(BUS_WIDTH'(core_scan_out)) : link.word;
+    always_comb begin
+      rotate_in = link.word;
+      if (tails_load) begin
+        rotate_in[BUS_WIDTH-1-:NUM_CHANNELS] =
+            reverse(BUS_WIDTH'(core_scan_out)) [BUS_WIDTH-1-:NUM_CHANNELS];
+      end
+    end
 
     mlb_clock_gate u_tails_gate (
       .clk_i   (clk),
@@ -265,10 +285,9 @@ module mlb_sn_scan
     );
 
     always_ff @(posedge held_clk) begin
-      held <= (cfg.mode == MODE_UNLOAD) ? reverse(word_rotated) : BUS_WIDTH'(core_scan_out);
+      held <= reverse(word_rotated);
     end
 
-    assign tails       = held[NUM_CHANNELS-1:0];
     assign unload_bits = held;
   end else begin : g_chunk_rotator
     // Bits for the next payload word are registered one cycle ahead. The
@@ -321,23 +340,21 @@ module mlb_sn_scan
     always_ff @(posedge clk) begin
       unload_bits <= bits_next;
     end
-
-    assign tails = tails_held;
   end
 
   assign word_rotated = rotate_down(rotate_in, bit_offset);
 
   // mask of the word at the link input
-  assign slice_end = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(END_BIT);
-  assign end_wraps = slice_end[WORD_BIT_WIDTH];
-  assign end_bit = slice_end[WORD_BIT_WIDTH-1:0];
+  assign slice_stop = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(STOP_BIT);
+  assign stop_wraps = slice_stop[WORD_BIT_WIDTH];
+  assign stop_bit = slice_stop[WORD_BIT_WIDTH-1:0];
   assign unload_on = word_take && (cfg.mode == MODE_UNLOAD)
-      && ((slice_word[END_WORD:0] != '0) || (end_wraps && slice_word[END_WORD+1]));
-  assign end_word = end_wraps ? slice_word[END_WORD+1] : slice_word[END_WORD];
+      && ((slice_word[STOP_WORD:0] != '0) || (stop_wraps && slice_word[STOP_WORD+1]));
+  assign stop_word = stop_wraps ? slice_word[STOP_WORD+1] : slice_word[STOP_WORD];
 
   assign unload_mask = {BUS_WIDTH{unload_on}}
-      & (first_word ? ({BUS_WIDTH{1'b1}} << bit_offset) : '1)
-      & (end_word ? ({BUS_WIDTH{1'b1}} >> ~end_bit) : '1);
+      & (first_word ? head : '1)
+      & (stop_word ? ({BUS_WIDTH{1'b1}} >> ~stop_bit >> 1) : '1);
 
   assign link.unload_bits = unload_bits;
   assign link.unload_mask = unload_mask;
@@ -348,22 +365,25 @@ module mlb_sn_scan
   // The slice's results count one edge after its last word, at edge L + 1.
   // The fail register holds its value until the next slice, which the
   // spacing rule keeps at least three cycles away.
+  // The pulse sequence of a shift starts the cycle after done, so the first
+  // busy cycle is the count cycle.
   assign failing = (cfg.mode == MODE_COMPARE) && (fail_slice != '0);
+  assign counted = occ.busy && !busy_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counted         <= 1'b0;
       overrun_flagged <= 1'b0;
     end else begin
-      counted         <= done;
       overrun_flagged <= overrun_now;
     end
   end
 
-  // saturating ripple counters, the count enters as the carry
+  // saturating counters, each behind a clock gate that a clear also opens
+  assign counters_zero = !rst_n || cfg.clear;
+
   always_comb begin
     logic carry;
-    carry = counted && !(&packets);
+    carry = 1'b1;
     for (int unsigned i = 0; i < SCAN_PACKET_WIDTH; i++) begin
       packets_carry[i] = carry;
       carry            = carry && packets[i];
@@ -372,24 +392,47 @@ module mlb_sn_scan
 
   always_comb begin
     logic carry;
-    carry = counted && failing && !(&fail_count);
+    carry = 1'b1;
     for (int unsigned i = 0; i < SCAN_FAIL_COUNT_WIDTH; i++) begin
       fails_carry[i] = carry;
       carry          = carry && fail_count[i];
     end
   end
 
+  mlb_clock_gate u_packets_gate (
+    .clk_i   (clk),
+    .enable_i(counters_zero || (counted && !(&packets))),
+    .clk_o   (packets_clk)
+  );
+
+  mlb_clock_gate u_fails_gate (
+    .clk_i   (clk),
+    .enable_i(counters_zero || (counted && failing && !(&fail_count))),
+    .clk_o   (fails_clk)
+  );
+
+  always_ff @(posedge packets_clk) begin
+    packets <= {SCAN_PACKET_WIDTH{!counters_zero}} & (packets ^ packets_carry);
+  end
+
+  always_ff @(posedge fails_clk) begin
+    fail_count <= {SCAN_FAIL_COUNT_WIDTH{!counters_zero}} & (fail_count ^ fails_carry);
+  end
+
+  // first fail since the clear
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.clear) begin
-      packets      <= '0;
-      fail_count   <= '0;
+    if (counters_zero) begin
+      recorded <= 1'b0;
+    end else if (counted && failing) begin
+      recorded <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counters_zero) begin
       overrun_seen <= 1'b0;
-    end else begin
-      packets    <= packets ^ packets_carry;
-      fail_count <= fail_count ^ fails_carry;
-      if (overrun_flagged) begin
-        overrun_seen <= 1'b1;
-      end
+    end else if (overrun_flagged) begin
+      overrun_seen <= 1'b1;
     end
   end
 
@@ -403,7 +446,7 @@ module mlb_sn_scan
     end
   end
 
-  assign record_load = counted && failing && (fail_count == '0);
+  assign record_load = counted && failing && !recorded;
 
   mlb_clock_gate u_record_gate (
     .clk_i   (clk),
