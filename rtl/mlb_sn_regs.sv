@@ -46,7 +46,6 @@ module mlb_sn_regs
   localparam int unsigned ELEMENTS_PER_WORD = REG_DATA_WIDTH / ELEMENT_WIDTH;
   localparam int unsigned SELECT_WIDTH = MBIST_EN ? NUM_MEMS : 1;
   localparam int unsigned COMMAND_WIDTH = CMD_APPLY + 1;
-  localparam int unsigned SLICE_END_WIDTH = SLICE_OFFSET_WIDTH + 1;
 
   localparam int unsigned WORD_ID = int'(REG_ID);
   localparam int unsigned WORD_CONFIG = int'(REG_CONFIG);
@@ -106,27 +105,55 @@ module mlb_sn_regs
 
   localparam logic [SETTLE_WIDTH-1:0] SETTLE_INITIAL = SETTLE_WIDTH'(SETTLE_RESET);
   localparam logic [PACKET_WORDS_WIDTH-1:0] WORDS_INITIAL = PACKET_WORDS_WIDTH'(PACKET_WORDS_RESET);
-  localparam logic [SLICE_END_WIDTH-1:0] UNLOAD_LENGTH = SLICE_END_WIDTH'(NUM_CHANNELS);
-  localparam logic [SLICE_END_WIDTH-1:0] COMPARE_LENGTH = SLICE_END_WIDTH'(3 * NUM_CHANNELS);
+  localparam int unsigned UNLOAD_LENGTH = NUM_CHANNELS;
+  localparam int unsigned COMPARE_LENGTH = 3 * NUM_CHANNELS;
+
+  localparam int unsigned BUS_SHIFT = $clog2(BUS_WIDTH);
+  localparam int unsigned OFFSET_WORDS_WIDTH = SLICE_OFFSET_WIDTH - BUS_SHIFT;
+  localparam int unsigned SUM_WIDTH = OFFSET_WORDS_WIDTH + 1;
+  localparam int unsigned EXCESS_WIDTH = 4;
+  localparam int unsigned EXCESS_ENTRIES = 2 * BUS_WIDTH;
+
+  // Bus words that a slice starting at bit r of a word covers, less one,
+  // for r and the mode
+  function automatic logic [EXCESS_ENTRIES*EXCESS_WIDTH-1:0] excess_table();
+    logic [EXCESS_ENTRIES*EXCESS_WIDTH-1:0] table_bits;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int r = 0; r < BUS_WIDTH; r++) begin
+        int unsigned length = (mode != 0) ? COMPARE_LENGTH : UNLOAD_LENGTH;
+        table_bits[(mode*BUS_WIDTH+r)*EXCESS_WIDTH+:EXCESS_WIDTH] =
+            EXCESS_WIDTH'((r + length + BUS_WIDTH - 1) / BUS_WIDTH - 1);
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [EXCESS_ENTRIES*EXCESS_WIDTH-1:0] EXCESS = excess_table();
+
+  // The top bits of the handshake state are hold and the inverse of
+  // core_reset_req. quiesce_req tells the quiesce wait from idle and the
+  // leave from the quiesce-low wait, which share their codes.
+  localparam int unsigned HOLD_BIT = 3;
+  localparam int unsigned RUN_BIT = 2;
 
   typedef enum logic [3:0] {
-    HS_RELEASE,
-    HS_REPAIR_WAIT,
-    HS_IDLE,
-    HS_QUIESCE,
-    HS_ENTRY,
-    HS_HELD,
-    HS_EXIT,
-    HS_OPEN,
-    HS_FIRST_EDGE,
-    HS_SECOND_EDGE,
-    HS_RESET_LOW,
-    HS_QUIESCE_LOW,
-    HS_LEAVE
+    HS_IDLE        = 4'b0100,
+    HS_QUIESCE_LOW = 4'b0101,
+    HS_RESET_LOW   = 4'b0110,
+    HS_OPEN        = 4'b0000,
+    HS_FIRST_EDGE  = 4'b0001,
+    HS_SECOND_EDGE = 4'b0010,
+    HS_ENTRY       = 4'b1100,
+    HS_HELD        = 4'b1101,
+    HS_RELEASE     = 4'b1110,
+    HS_EXIT        = 4'b1000,
+    HS_REPAIR_WAIT = 4'b1001,
+    HS_RELEASE_REQ = 4'b1010
   } hs_state_e;
 
   hs_state_e                 state;
   hs_state_e                 state_next;
+  logic                      quiesce_next;
 
   // ==========================================================================
   // Decode
@@ -138,7 +165,7 @@ module mlb_sn_regs
   assign hit    = (ctl.addr[REG_ADDR_WIDTH-1:WORD_INDEX_WIDTH] == '0)
                 ? (NUM_WORDS'(1) << ctl.addr[WORD_INDEX_WIDTH-1:0]) & PRESENT_WORDS : '0;
   assign mapped = |hit;
-  assign busy = (state != HS_IDLE);
+  assign busy = !((state == HS_IDLE) && !quiesce_req);
 
   // ==========================================================================
   // Refusal rules
@@ -158,8 +185,13 @@ module mlb_sn_regs
   logic                      scan_enable;
   logic [  SELECT_WIDTH-1:0] select;
   logic [REG_DATA_WIDTH-1:0] march           [MARCH_WORDS];
+  logic [REG_DATA_WIDTH-1:0] load_data;
 
   assign command = ctl.wdata[COMMAND_WIDTH-1:0];
+
+  // The repair registers ignore their write data in reset, so it is held at
+  // zero there and shares its gates with the program's zero reset bits.
+  assign load_data = rst_n ? ctl.wdata : '0;
 
   assign start_refused = !MBIST_EN || busy || (select == '0)
                        || (march[0][ELEMENT_COUNT_LSB+:OP_COUNT_WIDTH] == '0);
@@ -237,8 +269,11 @@ module mlb_sn_regs
     logic [      SETTLE_WIDTH-1:0] write_settle;
     logic [PACKET_WORDS_WIDTH-1:0] write_words;
     logic [SLICE_OFFSET_WIDTH-1:0] write_offset;
-    logic [   SLICE_END_WIDTH-1:0] slice_end;
-    logic [   SLICE_END_WIDTH-1:0] payload_bits;
+    logic [      EXCESS_WIDTH-1:0] excess;
+    logic [         SUM_WIDTH-1:0] offset_words;
+    logic [         SUM_WIDTH-1:0] payload_words;
+    logic [         SUM_WIDTH-1:0] end_words;
+    logic                          past_payload;
     logic                          config_bad;
     logic                          enable_refused;
     logic                          fields_clk;
@@ -248,17 +283,42 @@ module mlb_sn_regs
     assign write_words = ctl.wdata[SC_WORDS_LSB+:PACKET_WORDS_WIDTH];
     assign write_offset = ctl.wdata[SC_OFFSET_LSB+:SLICE_OFFSET_WIDTH];
 
-    assign slice_end    = SLICE_END_WIDTH'(write_offset)
-                        + (write_mode ? COMPARE_LENGTH : UNLOAD_LENGTH);
-    assign payload_bits = SLICE_END_WIDTH'(write_words) << $clog2(BUS_WIDTH);
+    // The slice ends past the payload when the offset's whole words plus
+    // the excess reach PACKET_WORDS. The sum and the compare are ripple
+    // chains, which map smaller than the operators' prefix adders.
+    assign excess = EXCESS[{write_mode, write_offset[BUS_SHIFT-1:0]}*EXCESS_WIDTH+:EXCESS_WIDTH];
+    assign offset_words = SUM_WIDTH'(write_offset[SLICE_OFFSET_WIDTH-1:BUS_SHIFT]);
+    assign payload_words = SUM_WIDTH'(write_words);
+
+    always_comb begin
+      logic carry;
+      logic no_borrow;
+
+      carry = 1'b0;
+      for (int i = 0; i < SUM_WIDTH; i++) begin
+        logic addend;
+
+        addend       = (i < EXCESS_WIDTH) ? excess[i%EXCESS_WIDTH] : 1'b0;
+        end_words[i] = offset_words[i] ^ addend ^ carry;
+        carry        = (offset_words[i] & addend) | (carry & (offset_words[i] ^ addend));
+      end
+
+      no_borrow = 1'b1;
+      for (int i = 0; i < SUM_WIDTH; i++) begin
+        no_borrow = (end_words[i] & !payload_words[i])
+                  | ((end_words[i] | !payload_words[i]) & no_borrow);
+      end
+      past_payload = no_borrow;
+    end
 
     assign config_bad   = (write_settle < SETTLE_WIDTH'(SETTLE_MIN))
                         || (write_settle > SETTLE_WIDTH'(SETTLE_MAX))
                         || (write_words == '0)
-                        || (slice_end > payload_bits);
+                        || past_payload;
 
     // While enabled only a disabling write is taken, and it keeps the fields.
-    assign enable_refused = ctl.wdata[SC_ENABLE] && (busy || mbist_active);
+    // A BIST run keeps the node busy, so busy alone refuses an enable.
+    assign enable_refused = ctl.wdata[SC_ENABLE] && busy;
     assign scan_refused = scan_enable ? ctl.wdata[SC_ENABLE] : (config_bad || enable_refused);
 
     always_ff @(posedge clk) begin
@@ -397,57 +457,46 @@ module mlb_sn_regs
   // ==========================================================================
   logic hold;
   logic scan_active;
-  logic apply_run;
-  logic bist_running;
   logic scan_done;
   logic update_taken;
+  logic run_end;
   logic bist_end;
 
-  assign bist_running = (state == HS_HELD) && mbist_active && !mbist.done;
-  assign scan_done    = !scan_enable && !cfg.busy;
+  assign hold           = state[HOLD_BIT];
+  assign core_reset_req = !state[RUN_BIT];
+
+  assign scan_done      = !scan_enable && !cfg.busy;
+  assign run_end        = (state == HS_QUIESCE_LOW) && !quiesce_req && !quiesce_ack_sync;
+  assign bist_end       = mbist_active && run_end;
 
   // repair_update copies only while the core is in reset with its clock stopped
-  assign update_taken = repair_update && core_reset_req && hold;
+  assign update_taken   = repair_update && core_reset_req && hold;
 
   always_comb begin
-    state_next = state;
+    state_next   = state;
+    quiesce_next = quiesce_req;
 
     unique case (state)
-      // An update that comes before the acknowledge counts, and the release
-      // then waits for the acknowledge alone, as an exit does.
-      HS_RELEASE: begin
-        if (core_reset_req && reset_ack_sync) begin
-          state_next = (repair_wait && !update_taken) ? HS_REPAIR_WAIT : HS_OPEN;
-        end else if (repair_wait && update_taken) begin
-          state_next = HS_EXIT;
-        end
-      end
-
-      HS_REPAIR_WAIT: begin
-        if (update_taken) begin
-          state_next = HS_OPEN;
-        end
-      end
-
+      // With quiesce_req high this is the quiesce wait. A stop before the
+      // acknowledge keeps quiesce_req up until it is seen, so that no
+      // acknowledge is still in the synchronizer at the next entry.
       HS_IDLE: begin
-        if (start_commit || apply_commit || enable_commit) begin
-          state_next = HS_QUIESCE;
-        end
-      end
-
-      // A stop before the acknowledge keeps quiesce_req up until it is seen,
-      // so that no acknowledge is still in the synchronizer at the next entry.
-      HS_QUIESCE: begin
-        if (quiesce_ack_sync) begin
-          state_next = stop_commit ? HS_QUIESCE_LOW : HS_ENTRY;
+        if (!quiesce_req) begin
+          quiesce_next = start_commit || apply_commit || enable_commit;
+        end else if (quiesce_ack_sync) begin
+          state_next   = stop_commit ? HS_QUIESCE_LOW : HS_ENTRY;
+          quiesce_next = !stop_commit;
         end else if (stop_commit) begin
-          state_next = HS_LEAVE;
+          state_next = HS_QUIESCE_LOW;
         end
       end
 
-      HS_LEAVE: begin
+      // with quiesce_req high this is the leave, waiting for the acknowledge
+      HS_QUIESCE_LOW: begin
         if (quiesce_ack_sync) begin
-          state_next = HS_QUIESCE_LOW;
+          quiesce_next = 1'b0;
+        end else if (!quiesce_req) begin
+          state_next = HS_IDLE;
         end
       end
 
@@ -457,7 +506,7 @@ module mlb_sn_regs
 
       // scan waits for a running pulse sequence, BIST for the drained engine
       HS_HELD: begin
-        if (mbist_active ? mbist.done : (apply_run || scan_done)) begin
+        if (mbist_active ? mbist.done : (!scan_active || scan_done)) begin
           state_next = HS_EXIT;
         end
       end
@@ -483,13 +532,31 @@ module mlb_sn_regs
 
       HS_RESET_LOW: begin
         if (!reset_ack_sync) begin
-          state_next = HS_QUIESCE_LOW;
+          state_next   = HS_QUIESCE_LOW;
+          quiesce_next = 1'b0;
         end
       end
 
-      HS_QUIESCE_LOW: begin
-        if (!quiesce_ack_sync) begin
-          state_next = HS_IDLE;
+      // core_reset_req rises in the release once the acknowledge is low
+      HS_RELEASE: begin
+        if (!reset_ack_sync) begin
+          state_next = HS_RELEASE_REQ;
+        end
+      end
+
+      // An update that comes before the acknowledge counts, and the release
+      // then waits for the acknowledge alone, as an exit does.
+      HS_RELEASE_REQ: begin
+        if (reset_ack_sync) begin
+          state_next = (repair_wait && !update_taken) ? HS_REPAIR_WAIT : HS_OPEN;
+        end else if (repair_wait && update_taken) begin
+          state_next = HS_EXIT;
+        end
+      end
+
+      HS_REPAIR_WAIT: begin
+        if (update_taken) begin
+          state_next = HS_OPEN;
         end
       end
 
@@ -499,79 +566,58 @@ module mlb_sn_regs
     endcase
   end
 
-  assign bist_end = mbist_active && (state == HS_QUIESCE_LOW) && (state_next == HS_IDLE);
-
   // hold comes out of reset high, so a reset in mid-scan or mid-run keeps
   // the core stopped until the release. core_reset_req rises in reset and in
   // the release only while the acknowledge is low, so that a request that
   // fell just before the reset is not raised again under its old acknowledge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state          <= HS_RELEASE;
-      quiesce_req    <= 1'b0;
-      core_reset_req <= core_reset_req || !reset_ack_sync;
-      hold           <= 1'b1;
-      scan_active    <= 1'b0;
-      mbist_active   <= 1'b0;
-      apply_run      <= 1'b0;
+      state        <= (core_reset_req || !reset_ack_sync) ? HS_RELEASE_REQ : HS_RELEASE;
+      quiesce_req  <= 1'b0;
+      scan_active  <= 1'b0;
+      mbist_active <= 1'b0;
     end else begin
-      state <= state_next;
-
-      if (state == HS_IDLE && state_next == HS_QUIESCE) begin
-        quiesce_req <= 1'b1;
-      end else if (state_next == HS_QUIESCE_LOW) begin
-        quiesce_req <= 1'b0;
-      end
-
-      if ((state == HS_HELD && state_next == HS_EXIT) || (state == HS_RELEASE && !reset_ack_sync)) begin
-        core_reset_req <= 1'b1;
-      end else if (state == HS_SECOND_EDGE) begin
-        core_reset_req <= 1'b0;
-      end
-
-      if (state == HS_QUIESCE && state_next == HS_ENTRY) begin
-        hold <= 1'b1;
-      end else if (state_next == HS_OPEN) begin
-        hold <= 1'b0;
-      end
+      state       <= state_next;
+      quiesce_req <= quiesce_next;
 
       // scan_active rises when the gate has closed, one edge after hold
       if (state == HS_ENTRY) begin
         scan_active <= scan_enable;
-      end else if (state == HS_HELD && state_next == HS_EXIT) begin
+      end else if (scan_done) begin
         scan_active <= 1'b0;
       end
 
       if (start_commit) begin
         mbist_active <= 1'b1;
-      end else if (state_next == HS_IDLE) begin
+      end else if (run_end) begin
         mbist_active <= 1'b0;
-      end
-
-      if (apply_commit) begin
-        apply_run <= 1'b1;
-      end else if (state_next == HS_IDLE) begin
-        apply_run <= 1'b0;
       end
     end
   end
 
-  assign cfg.hold           = hold;
-  assign cfg.scan_active    = scan_active;
-  assign scan_mode          = scan_active;
+  assign cfg.hold        = hold;
+  assign cfg.scan_active = scan_active;
+  assign scan_mode       = scan_active;
 
   // ==========================================================================
   // Engine and repair strobes
   // ==========================================================================
   // An ABORT in the cycle of the start goes out with it, so the engine
-  // clears its records and ends at once.
-  assign mbist.start        = (state == HS_ENTRY) && mbist_active;
+  // clears its records and ends at once. An APPLY run is the one run that
+  // neither starts the engine nor enables the scan host.
+  logic entry;
+  logic bist_running;
+
+  assign entry              = (state == HS_ENTRY);
+  assign bist_running       = (state == HS_HELD) && mbist_active && !mbist.done;
+
+  assign mbist.start        = entry && mbist_active;
   assign mbist.abort        = abort_commit && (mbist.start || bist_running);
 
   assign repair.index       = ctl.addr[MEM_INDEX_WIDTH:0];
   assign repair.write       = write_enable && |(hit & REPAIR_WORDS);
-  assign repair.wdata       = ctl.wdata;
-  assign repair.apply       = ((state == HS_ENTRY) && apply_run) || update_taken;
+  assign repair.wdata       = load_data;
+  assign repair.apply       = (entry && !mbist_active && !scan_enable) || update_taken;
   assign repair.bist_active = mbist_active;
 
   // ==========================================================================
