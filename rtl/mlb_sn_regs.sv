@@ -165,7 +165,7 @@ module mlb_sn_regs
   assign hit    = (ctl.addr[REG_ADDR_WIDTH-1:WORD_INDEX_WIDTH] == '0)
                 ? (NUM_WORDS'(1) << ctl.addr[WORD_INDEX_WIDTH-1:0]) & PRESENT_WORDS : '0;
   assign mapped = |hit;
-  assign busy = !((state == HS_IDLE) && !quiesce_req);
+  assign busy = (state != HS_IDLE) || quiesce_req;
 
   // ==========================================================================
   // Refusal rules
@@ -466,7 +466,7 @@ module mlb_sn_regs
   assign core_reset_req = !state[RUN_BIT];
 
   assign scan_done      = !scan_enable && !cfg.busy;
-  assign run_end        = (state == HS_QUIESCE_LOW) && !quiesce_req && !quiesce_ack_sync;
+  assign run_end        = (state_next == HS_IDLE) && !quiesce_next;
   assign bist_end       = mbist_active && run_end;
 
   // repair_update copies only while the core is in reset with its clock stopped
