@@ -439,8 +439,9 @@ module mlb_mbist_seq
   // Fail counts and result codes
   // ==========================================================================
   // Only the memory under test counts or finishes, so one incrementer serves
-  // every memory. Each memory loads its count and code through its own clock
-  // gate. Its code is NOT_RUN until it finishes, so a count step loads that.
+  // every memory. Each memory loads its count and code together through its
+  // own clock gate. The code is NOT_RUN until the memory finishes and no step
+  // comes with a finish, so either load keeps the other field.
   assign count_hot      = current_hot & {NUM_MEMS{!run_clear}};
 
   always_comb begin
@@ -450,18 +451,19 @@ module mlb_mbist_seq
     end
   end
 
+  assign count_full = &count_selected;
+  assign count_step = record_counted && !count_full && !run_clear;
+
   always_comb begin
     logic carry;
-    carry = !run_clear;
+    carry = count_step;
     for (int i = 0; i < MEM_FAIL_COUNT_WIDTH; i++) begin
       count_next[i] = count_selected[i] ^ carry;
       carry         = carry && count_selected[i];
     end
-    count_full = carry;
   end
 
-  assign count_step  = record_counted && !count_full;
-  assign result_next = run_clear ? CODE_WIDTH'(RESULT_NOT_RUN) : finish_code;
+  assign result_next = (finish && !run_clear) ? finish_code : CODE_WIDTH'(RESULT_NOT_RUN);
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_memory
     logic                            count_clk;
@@ -470,19 +472,13 @@ module mlb_mbist_seq
 
     mlb_clock_gate u_count_gate (
       .clk_i   (clk),
-      .enable_i(run_clear || (current_hot[m] && count_step)),
+      .enable_i(run_clear || (current_hot[m] && (count_step || finish))),
       .clk_o   (count_clk)
     );
 
-
     always_ff @(posedge count_clk) begin
-      count <= count_next;
-    end
-
-    always_ff @(posedge clk) begin
-      if (run_clear || (current_hot[m] && finish)) begin
-        result <= result_next;
-      end
+      count  <= count_next;
+      result <= result_next;
     end
 
     assign fail_counts[m] = count;
