@@ -241,16 +241,15 @@ module mlb_sn_scan
   end
 
   // Registers that load on a rare enable sit behind their own clock gate,
-  // which costs less than a hold mux per bit. core_scan_in has no reset,
-  // because the core samples it only at a shift pulse, after its first load.
+  // which costs less than a hold mux per bit. Reset opens the gate.
   mlb_clock_gate u_shift_gate (
     .clk_i   (clk),
-    .enable_i(done),
+    .enable_i(!rst_n || done),
     .clk_o   (shift_clk)
   );
 
   always_ff @(posedge shift_clk) begin
-    core_scan_in <= scan_in_next;
+    core_scan_in <= {NUM_CHANNELS{rst_n}} & scan_in_next;
   end
 
   // ==========================================================================
