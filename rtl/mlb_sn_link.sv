@@ -230,7 +230,6 @@ module mlb_sn_link
   assign scan.word_valid = payload_word;
   assign scan.last       = payload_word && payload_last;
   assign scan.word_index = index;
-  assign scan.word       = bus.data;
 
   // ==========================================================================
   // Output stage

@@ -15,6 +15,8 @@ interface mlb_sn_scan_if #(
   // is valid with it. word_valid is
   // high with every payload word at the link input, and last with the word
   // that completes the packet. A packet that is cut short never shows last.
+  // word is the bus word at the link input, which the top level connects,
+  // so that it does not pass through the link as a port-to-port copy.
   logic                          start;
   logic                          capture;
   logic                          word_valid;
@@ -34,7 +36,6 @@ interface mlb_sn_scan_if #(
       output word_valid,
       output last,
       output word_index,
-      output word,
       input unload_mask,
       input unload_bits
   );

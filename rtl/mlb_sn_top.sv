@@ -138,6 +138,8 @@ module mlb_sn_top
   // ==========================================================================
   // Link and registers
   // ==========================================================================
+  assign scan_if.word = bus_if.data;
+
   mlb_sn_link #(
     .BUS_WIDTH(BUS_WIDTH)
   ) u_link (
