@@ -757,12 +757,10 @@ module mlb_sn_regs
     read_word[WORD_MBIST_CTRL][MC_BACKGROUND_LSB+:2]             = background;
     read_word[WORD_MBIST_CTRL][MC_REPAIR_EN]                     = repair_enable;
     for (int m = 0; m < SELECT_WIDTH; m++) begin
-      if (MBIST_EN) begin
-        read_word[WORD_MBIST_RESULT][m*RESULT_WIDTH+:RESULT_WIDTH] =
-            mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH];
-        read_word[WORD_MBIST_FAILS0+(m>>1)][(m&1)*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] =
-            mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH];
-      end
+      read_word[WORD_MBIST_RESULT][m*RESULT_WIDTH+:RESULT_WIDTH] =
+          mbist.result[m*RESULT_WIDTH+:RESULT_WIDTH];
+      read_word[WORD_MBIST_FAILS0+(m>>1)][(m&1)*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH] =
+          mbist.fail_count[m*MEM_FAIL_COUNT_WIDTH+:MEM_FAIL_COUNT_WIDTH];
     end
     read_word[WORD_MBIST_FIRST][MF_VALID] = mbist.first_valid;
     read_word[WORD_MBIST_FIRST][MF_MEM_LSB+:MEM_INDEX_WIDTH] = mbist.first_mem;
