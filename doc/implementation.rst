@@ -13,7 +13,8 @@ the flow's own ``synth`` target once per build with ``syn/config.mk`` and
 ``syn/constraints.sdc``. The RTL is read by the slang frontend. The
 behavioural clock gate ``rtl/mlb_clock_gate.sv`` is replaced in every file
 list by ``syn/mlb_clock_gate_asap7.sv``, which places one
-``ICGx1_ASAP7_75t_R`` per gate.
+``ICGx1_ASAP7_75t_R`` per gate, with its test enable driven by the enable
+so that no gate needs a tie cell.
 
 Cells are mapped to the RVT libraries of the slow corner (WC: SS, 0.63 V,
 100 C). Setup is checked at WC and hold at the fast corner (BC: FF, 0.77 V,
@@ -131,9 +132,9 @@ removes them at the start of global placement.
 =====================  ==========  =======  ==========  ==========  =======
 Build                  Flat cells  Buffers  Flat um2    Hier cells  Limit
 =====================  ==========  =======  ==========  ==========  =======
-EDT_EN = 0, 32 chains  3,250       305      580.7       3,724       5,000
-EDT_EN = 0, 64 chains  3,821       486      659.1       4,417       5,000
-defaults, 32 chains    3,411       401      600.3       3,742       none
+EDT_EN = 0, 32 chains  3,249       305      580.7       3,717       5,000
+EDT_EN = 0, 64 chains  3,820       486      659.0       4,410       5,000
+defaults, 32 chains    3,410       401      600.3       3,735       none
 =====================  ==========  =======  ==========  ==========  =======
 
 Both EDT_EN = 0 builds meet the limit of 5,000 cells in both counts.
@@ -150,16 +151,16 @@ sequential columns are for 32 chains without mlb_edt.
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 Unit        32 ch    um2     64 ch    um2     defaults   um2     Flops  Latches  ICG
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
-mlb_wsp     271      51.2    271      51.2    271        51.2    95     0        2
-mlb_prpg    541      64.6    836      96.7    399        51.0    32     0        1
-mlb_cmp     274      43.7    471      69.7    302        43.6    64     0        2
-mlb_occ     102      13.4    102      13.4    102        13.4    13     0        1
-mlb_seq     1,321    291.4   1,326    291.3   1,322      292.0   601    0        1
+mlb_wsp     269      51.1    269      51.1    269        51.1    95     0        2
+mlb_prpg    540      64.6    835      96.6    398        51.0    32     0        1
+mlb_cmp     272      43.6    469      69.7    300        43.6    64     0        2
+mlb_occ     101      13.3    101      13.3    101        13.3    13     0        1
+mlb_seq     1,320    291.4   1,325    291.3   1,321      291.9   601    0        1
 mlb_regs    1,212    166.5   1,408    189.2   1,265      170.0   174    0        0
 mlb_edt     absent           absent           64         10.5
 top level   3        0.8     3        0.8     17         2.0     2      0        0
-controller  3,724    631.5   4,417    712.3   3,742      633.7
-mlb_wbr     458      70.6    458      70.6    458        70.6    64     64       2
+controller  3,717    631.2   4,410    712.0   3,735      633.4
+mlb_wbr     456      70.5    456      70.5    456        70.5    64     64       2
 ==========  =======  ======  =======  ======  =========  ======  =====  =======  ===
 
 Flops map to ``DFFHQx4_ASAP7_75t_R``, the one ASAP7 flop with a true

@@ -71,14 +71,14 @@ its clock gates. The RAM macro is counted on its own (one macro,
 Unit            Budget  Default  Flops  NUM_CHAINS = 0
 ==============  ======  =======  =====  ==============
 mlb_ls_stagger  300     265      264    265
-mlb_ls_cmp      350     418      101    418
-mlb_ls_occ      80      74       13     10
-mlb_ls_scan     350     354      80     none
-mlb_ls_store    150     78       41     none
+mlb_ls_cmp      350     417      101    417
+mlb_ls_occ      80      72       13     8
+mlb_ls_scan     350     351      80     none
+mlb_ls_store    150     77       41     none
 mlb_ls_seq      450     484      46     272
-mlb_ls_regs     900     625      128    488
+mlb_ls_regs     900     618      128    483
 Top level       none    73       2      71
-Total           2,580   2,371    675    1,524
+Total           2,580   2,357    675    1,516
 ==============  ======  =======  =====  ==============
 
 The flat default build has 2,165 cells (407.1 um2, 171 of them buffers),

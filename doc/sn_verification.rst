@@ -218,6 +218,13 @@ sn_bridge_overlap    smtbmc yices, bounded,          the same properties with ov
                                                      under the datasheet's integration rule
 ===================  ==============================  ==========================================
 
+The link loads its packet flags and words through clock gates, so its
+jobs read the behavioural ``mlb_clock_gate`` with ``multiclock on``. The
+harness registers its inputs and assumes that clk changes at every step,
+with the value of the step before taken from ``mlb_step_formal``, so the
+induction depth of 16 steps and the cover depth of 48 steps are 8 and 24
+clk cycles.
+
 The bridge harness models each synchronizer as ideal flops on a free clock,
 so a value that changes at a sampling edge is read either old or new. The
 skew between bits that change together is therefore not modelled, such as

@@ -116,8 +116,8 @@ named in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,250 cells | make synth |
-| Same at 64 chains | | 3,821 cells | make synth |
+| Controller area, EDT_EN = 0, without boundary cells, 32 chains | under 5,000 cells | 3,249 cells | make synth |
+| Same at 64 chains | | 3,820 cells | make synth |
 | Boundary cell | | 6 cells, 1.0 um2 | make synth |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis | 0 or more | +780 ps (64 chains), +803 ps (32 chains) | make synth |
 | Top-level runs from random initial state | all pass | 85 of 85 | make test |
@@ -460,7 +460,7 @@ row says otherwise.
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Area, default build, flat, without the RAM macro | under 3,500 cells (plan limit) | 2,165 cells | make synth |
-| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,371 cells. mlb_ls_cmp 418 against 350, mlb_ls_seq 484 against 450 and mlb_ls_scan 354 against 350 are over, the other four within | make synth |
+| Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,357 cells. mlb_ls_cmp 417 against 350, mlb_ls_seq 484 against 450 and mlb_ls_scan 351 against 350 are over, the other four within | make synth |
 | Area, NUM_CHAINS = 0, flat | none | 1,398 cells | make synth |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +852.9 ps, register to register +2,280 ps or more | make synth |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all 3,561 routed, 0 | make pnr |
@@ -488,7 +488,7 @@ The subsystem is not released. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Three units over their area budgets | mlb_ls_cmp (418 cells against 350), mlb_ls_seq (484 against 450) and mlb_ls_scan (354 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
+| Three units over their area budgets | mlb_ls_cmp (417 cells against 350), mlb_ls_seq (484 against 450) and mlb_ls_scan (351 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
 | Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 210 ps of clock insertion to the flops that capture them. The layout needs 603 hold buffers, 539 of them on soc_in and pwdata, close to the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +2.3 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
 | Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays can sample their data one delta late in the RTL. Verilator runs them correctly, the synthesized netlist passes its Icarus tests, and no Icarus run of the RTL has been made. |
 | A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
