@@ -67,6 +67,11 @@ module mlb_mbist_seq
   logic       [            OP_WIDTH-1:0]                 element_op;
 
   logic                                                  running;
+  logic                                                  restart;
+  logic                                                  element_clk;
+  logic                                                  op_clk;
+  logic                                                  index_step;
+  logic                                                  index_clk;
   logic                                                  op_last;
   logic                                                  element_end;
   logic                                                  in_flight;
@@ -88,6 +93,8 @@ module mlb_mbist_seq
   logic       [          ADDR_WIDTH-1:0]                 compare_addr;
   logic                                                  compare_valid;
   logic       [            NUM_MEMS-1:0]                 compare_hot;
+  logic       [            NUM_MEMS-1:0]                 compare_select;
+  logic                                                  compare_flip;
   logic       [          DATA_WIDTH-1:0]                 compare_data;
   logic       [       PATTERN_WIDTH-1:0]                 expected_pattern;
   logic       [       PATTERN_WIDTH-1:0]                 compare_pattern;
@@ -99,8 +106,9 @@ module mlb_mbist_seq
   logic                                                  record_counted;
 
   logic                                                  run_clear;
-  logic       [            NUM_MEMS-1:0]                 count_hot;
-  logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 count_selected;
+  logic                                                  count_clear;
+  logic                                                  working_clk;
+  logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 working;
   logic       [MEM_FAIL_COUNT_WIDTH-1:0]                 count_next;
   logic                                                  count_full;
   logic                                                  count_step;
@@ -310,32 +318,42 @@ module mlb_mbist_seq
   // Element, operation and address counters
   // ==========================================================================
   // The address counter always counts up. A down element reads it inverted,
-  // so the last address of every element wraps it back to zero. Its carry
-  // out is the end of the element.
-  always_comb begin
-    logic carry;
-    carry = running && op_last;
-    for (int i = 0; i < ADDR_WIDTH; i++) begin
-      index_next[i] = index[i] ^ carry;
-      carry         = carry && index[i];
-    end
-    element_end = carry;
+  // so the last address of every element wraps it back to zero, and its
+  // carry out is the end of the element. The counters load through clock
+  // gates, so a hold costs no multiplexer per bit.
+  assign restart     = !rst_n || state == SEQ_PASS;
+  assign index_step  = running && op_last;
+  assign index_next  = index + 1'b1;
+  assign element_end = index_step && &index;
+
+  mlb_clock_gate u_element_gate (
+    .clk_i   (clk),
+    .enable_i(restart || element_end),
+    .clk_o   (element_clk)
+  );
+
+  mlb_clock_gate u_op_gate (
+    .clk_i   (clk),
+    .enable_i(restart || running),
+    .clk_o   (op_clk)
+  );
+
+  always_ff @(posedge element_clk) begin
+    element_hot <= restart ? NUM_ELEMENTS'(1) : element_hot << 1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || state == SEQ_PASS) begin
-      element_hot <= NUM_ELEMENTS'(1);
-      op_hot      <= MAX_OPS'(1);
-      index       <= '0;
-    end else begin
-      index <= index_next;
-      if (running) begin
-        op_hot <= op_last ? MAX_OPS'(1) : op_hot << 1;
-      end
-      if (element_end) begin
-        element_hot <= element_hot << 1;
-      end
-    end
+  always_ff @(posedge op_clk) begin
+    op_hot <= (restart || op_last) ? MAX_OPS'(1) : op_hot << 1;
+  end
+
+  mlb_clock_gate u_index_gate (
+    .clk_i   (clk),
+    .enable_i(restart || index_step),
+    .clk_o   (index_clk)
+  );
+
+  always_ff @(posedge index_clk) begin
+    index <= restart ? '0 : index_next;
   end
 
   // ==========================================================================
@@ -380,9 +398,16 @@ module mlb_mbist_seq
   // ==========================================================================
   // Only the collar under compare is taken, and neither it nor the expected
   // word outside a compare and in reset, so the failing bits are zero there
-  // and the record bits need no reset of their own.
-  assign compare_valid        = rst_n && read_pipe[COMPARE_DEPTH-1];
-  assign compare_hot          = current_hot & {NUM_MEMS{compare_valid}};
+  // and the record bits need no reset of their own. The collar select and
+  // the flip of a compare are registered a stage early, which is exact
+  // because the memory under test cannot change while a read is in flight.
+  always_ff @(posedge clk) begin
+    compare_select <= current_hot & {NUM_MEMS{rst_n && read_pipe[COMPARE_DEPTH-2]}};
+    compare_flip   <= rst_n && read_pipe[COMPARE_DEPTH-2] && flip_pipe[COMPARE_DEPTH-2];
+  end
+
+  assign compare_valid = rst_n && read_pipe[COMPARE_DEPTH-1];
+  assign compare_hot   = compare_select & {NUM_MEMS{rst_n}};
 
   always_comb begin
     compare_data = '0;
@@ -391,7 +416,7 @@ module mlb_mbist_seq
     end
   end
 
-  assign compare_pattern = expected_pattern & {PATTERN_WIDTH{compare_valid}};
+  assign compare_pattern = {PATTERN_WIDTH{compare_flip && rst_n}} ^ (column_bits & {PATTERN_WIDTH{compare_valid}});
 
   for (genvar b = 0; b < DATA_WIDTH; b++) begin : g_compare
     assign compare_bits[b] = compare_data[b] ^ compare_pattern[b%PATTERN_WIDTH];
@@ -438,28 +463,33 @@ module mlb_mbist_seq
   // ==========================================================================
   // Fail counts and result codes
   // ==========================================================================
-  // Only the memory under test counts or finishes, so one incrementer serves
-  // every memory. Each memory loads its count and code together through its
-  // own clock gate. The code is NOT_RUN until the memory finishes and no step
-  // comes with a finish, so either load keeps the other field.
-  assign count_hot      = current_hot & {NUM_MEMS{!run_clear}};
+  // Only the memory under test counts or finishes, and its count is still
+  // zero when its test pass begins, so one working count serves every
+  // memory. It clears with the run and at each test pass. Each memory loads
+  // the next count and its code together through its own clock gate. The
+  // code is NOT_RUN until the memory finishes and no step comes with a
+  // finish, so either load keeps the other field.
+  assign count_clear    = run_clear || ra.pass_start;
 
-  always_comb begin
-    count_selected = '0;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      count_selected = count_selected | (fail_counts[m] & {MEM_FAIL_COUNT_WIDTH{count_hot[m]}});
-    end
+  mlb_clock_gate u_working_gate (
+    .clk_i   (clk),
+    .enable_i(count_clear || count_step),
+    .clk_o   (working_clk)
+  );
+
+  always_ff @(posedge working_clk) begin
+    working <= count_next;
   end
 
-  assign count_full = &count_selected;
+  assign count_full = &working;
   assign count_step = record_counted && !count_full && !run_clear;
 
   always_comb begin
     logic carry;
     carry = count_step;
     for (int i = 0; i < MEM_FAIL_COUNT_WIDTH; i++) begin
-      count_next[i] = count_selected[i] ^ carry;
-      carry         = carry && count_selected[i];
+      count_next[i] = (working[i] ^ carry) && !count_clear;
+      carry         = carry && working[i];
     end
   end
 
