@@ -42,6 +42,9 @@ module mlb_sn_link
   logic                                         read_request;
   logic                                         read_refused;
   logic [        DATA_WORDS-1:0][BUS_WIDTH-1:0] data;
+  logic                                         snapshot_load;
+  logic [         BUS_WIDTH-1:0]                passed_word;
+  logic [         BUS_WIDTH-1:0]                out_word;
 
   // ==========================================================================
   // Word classes
@@ -191,7 +194,9 @@ module mlb_sn_link
 
   // One register holds the WRITE data or the READ snapshot, whichever the
   // current packet needs. Each word has its own gate, which opens for the
-  // READ request and for its own WRITE data word.
+  // READ request and for its own WRITE data word. The first word loads the
+  // output word, which is the bus word in a WRITE and the first READ word
+  // with the request, and the other words share its bus and READ terms.
   for (genvar k = 0; k < DATA_WORDS; k++) begin : g_data
     logic                 data_clk;
     logic [BUS_WIDTH-1:0] word;
@@ -202,8 +207,14 @@ module mlb_sn_link
       .clk_o   (data_clk)
     );
 
-    always_ff @(posedge data_clk) begin
-      word <= read_request ? ctl.rdata[k*BUS_WIDTH+:BUS_WIDTH] : bus.data;
+    if (k == 0) begin : g_first
+      always_ff @(posedge data_clk) begin
+        word <= out_word;
+      end
+    end else begin : g_next
+      always_ff @(posedge data_clk) begin
+        word <= ({BUS_WIDTH{snapshot_load}} & ctl.rdata[k*BUS_WIDTH+:BUS_WIDTH]) | passed_word;
+      end
     end
 
     assign data[k] = word;
@@ -234,20 +245,25 @@ module mlb_sn_link
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  // The first READ data word can arrive in the cycle of the request itself.
-  // The scan host's mask is zero outside payload words, so it only has to
-  // clear the bus word.
-  logic [BUS_WIDTH-1:0] out_word;
-  logic                 refused_bit;
+  // The bus word passes unless it is idle or a READ data word. The first
+  // READ data word can arrive in the cycle of the request itself. The scan
+  // host's mask is zero outside payload words, so it only has to clear the
+  // bus word and leaves the WRITE data words whole.
+  //
+  // A start of packet in the cycle of the READ request takes no snapshot.
+  // The packet it starts writes or reads the data words before it uses them.
+  logic refused_bit;
 
-  assign refused_bit = read_packet ? read_refused : ctl.refused;
+  assign snapshot_load = read_request && !start_word;
+  assign passed_word   = bus.data & ~scan.unload_mask & {BUS_WIDTH{bus.valid && !read_data_word}};
+  assign refused_bit   = read_packet ? read_refused : ctl.refused;
 
   always_comb begin
-    out_word = (scan.unload_bits & scan.unload_mask)
-        | (bus.data & ~(scan.unload_mask | {BUS_WIDTH{read_data_word}}))
-        | ({BUS_WIDTH{read_data_word && read_request}} & ctl.rdata[BUS_WIDTH-1:0]);
-    for (int unsigned k = 0; k < DATA_WORDS; k++) begin
-      out_word |= {BUS_WIDTH{read_data_word && !read_request && word_here[k]}} & data[k];
+    out_word = (scan.unload_bits & scan.unload_mask) | passed_word
+        | ({BUS_WIDTH{snapshot_load}} & ctl.rdata[BUS_WIDTH-1:0]);
+    out_word |= {BUS_WIDTH{read_data_word && !read_request && word_here[0]}} & data[0];
+    for (int unsigned k = 1; k < DATA_WORDS; k++) begin
+      out_word |= {BUS_WIDTH{read_data_word && word_here[k]}} & data[k];
     end
     if (status_word) begin
       out_word[STATUS_TAKEN]   = 1'b1;
