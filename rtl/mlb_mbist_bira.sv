@@ -171,6 +171,8 @@ module mlb_mbist_bira
   logic                          bits_many;
   logic        [INDEX_WIDTH-1:0] bits_low;
   logic        [INDEX_WIDTH-1:0] bits_high;
+  logic        [INDEX_WIDTH-1:0] bits_ones;
+  logic        [INDEX_WIDTH-1:0] bits_zeros;
   logic                          bits_over;
   logic                          record_valid;
   logic        [ ADDR_WIDTH-1:0] record_addr;
@@ -268,8 +270,8 @@ module mlb_mbist_bira
   // ==========================================================================
   // Record decode
   // ==========================================================================
-  // A tree over the failing bits gives the lowest and the highest failing
-  // bit, and whether two or more than two bits fail.
+  // A tree over the failing bits gives the lowest failing bit, and whether
+  // two or more than two bits fail.
   for (genvar level = 0; level <= INDEX_WIDTH; level++) begin : g_level
     localparam int unsigned NODES = TREE_LEAVES >> level;
 
@@ -277,15 +279,13 @@ module mlb_mbist_bira
     logic [      NODES-1:0] two;
     logic [      NODES-1:0] many;
     logic [INDEX_WIDTH-1:0] low  [NODES];
-    logic [INDEX_WIDTH-1:0] high [NODES];
 
     if (level == 0) begin : g_leaves
       assign any  = NODES'(ra.fail_bits);
       assign two  = '0;
       assign many = '0;
       for (genvar node = 0; node < NODES; node++) begin : g_node
-        assign low[node]  = '0;
-        assign high[node] = '0;
+        assign low[node] = '0;
       end
     end else begin : g_nodes
       localparam logic [INDEX_WIDTH-1:0] HALF = INDEX_WIDTH'(1) << (level - 1);
@@ -304,10 +304,8 @@ module mlb_mbist_bira
         assign two[node] = left_two || right_two || (left_any && right_any);
         assign many[node] = g_level[level-1].many[2*node] || g_level[level-1].many[2*node+1]
                             || (left_two && right_any) || (left_any && right_two);
-        assign low[node]  = left_any ? g_level[level-1].low[2*node]
-                                     : (g_level[level-1].low[2*node+1] | HALF);
-        assign high[node] = right_any ? (g_level[level-1].high[2*node+1] | HALF)
-                                      : g_level[level-1].high[2*node];
+        assign low[node] = left_any ? g_level[level-1].low[2*node]
+                                    : (g_level[level-1].low[2*node+1] | HALF);
       end
     end
   end
@@ -316,7 +314,25 @@ module mlb_mbist_bira
   assign bits_two  = g_level[INDEX_WIDTH].two[0];
   assign bits_many = g_level[INDEX_WIDTH].many[0];
   assign bits_low  = g_level[INDEX_WIDTH].low[0];
-  assign bits_high = g_level[INDEX_WIDTH].high[0];
+
+  // The highest failing bit is read only while at most two bits fail, and
+  // then it differs from the lowest exactly in the index bits where one
+  // failing bit has a one and another a zero. A wider record takes a row.
+  always_comb begin
+    bits_ones  = '0;
+    bits_zeros = '0;
+    for (int unsigned position = 0; position < DATA_WIDTH; position++) begin
+      for (int unsigned index = 0; index < INDEX_WIDTH; index++) begin
+        if (position[index]) begin
+          bits_ones[index] |= ra.fail_bits[position];
+        end else begin
+          bits_zeros[index] |= ra.fail_bits[position];
+        end
+      end
+    end
+  end
+
+  assign bits_high = bits_low ^ (bits_ones & bits_zeros);
 
   // more failing bits than spare columns
   if (SPARE_COLS == 0) begin : g_over_any
