@@ -19,15 +19,15 @@ module mlb_sn_scan
 
   localparam int unsigned WORD_BIT_WIDTH = $clog2(BUS_WIDTH);
   localparam int unsigned POSITION_WIDTH = SLICE_OFFSET_WIDTH - WORD_BIT_WIDTH;
+  localparam int unsigned OFFSET_DIGITS = (WORD_BIT_WIDTH + 1) / 2;
   localparam int unsigned SLICE_BITS = 3 * NUM_CHANNELS;
   localparam int unsigned SLICE_WORDS = (SLICE_BITS + BUS_WIDTH - 1) / BUS_WIDTH + 1;
   localparam int unsigned TAIL_CHUNKS = (NUM_CHANNELS + BUS_WIDTH - 1) / BUS_WIDTH;
   localparam int unsigned CHUNK_INDEX_WIDTH = $clog2(TAIL_CHUNKS);
   localparam int unsigned TAIL_SLOT_BITS = (1 << CHUNK_INDEX_WIDTH) * BUS_WIDTH;
 
-  // payload bit after the last unload bit, in slice words and bits past the offset
-  localparam int unsigned STOP_WORD = NUM_CHANNELS / BUS_WIDTH;
-  localparam int unsigned STOP_BIT = NUM_CHANNELS % BUS_WIDTH;
+  // slice words that can hold unload bits
+  localparam int unsigned UNLOAD_WORDS = (BUS_WIDTH + NUM_CHANNELS - 2) / BUS_WIDTH + 1;
 
   // slice layout in COMPARE mode
   localparam int unsigned EXPECT_BASE = NUM_CHANNELS;
@@ -39,6 +39,11 @@ module mlb_sn_scan
       result[b] = value[BUS_WIDTH-1-b];
     end
     return result;
+  endfunction
+
+  // offset thermometer bit, one for a threshold at or below zero
+  function automatic logic at_least(input logic [WORD_BIT_WIDTH-1:0] value, input int threshold);
+    return (threshold <= 0) || (threshold < int'(BUS_WIDTH) && int'(value) >= threshold);
   endfunction
 
   // logarithmic rotation toward bit 0, one mux stage per amount bit
@@ -54,14 +59,36 @@ module mlb_sn_scan
     return result;
   endfunction
 
+  // rotation toward bit 0 by one-hot digit selects, one AND-OR stage per digit
+  function automatic logic [BUS_WIDTH-1:0] rotate_by_digits(
+      input logic [BUS_WIDTH-1:0] value, input logic [4*OFFSET_DIGITS-1:0] digit_select);
+    logic [BUS_WIDTH-1:0] result;
+    logic [BUS_WIDTH-1:0] stage_result;
+    result = value;
+    for (int unsigned digit = 0; digit < OFFSET_DIGITS; digit++) begin
+      stage_result = '0;
+      for (int unsigned step = 0; step < 4; step++) begin
+        if ((step << (2 * digit)) < BUS_WIDTH) begin
+          stage_result |= {BUS_WIDTH{digit_select[4*digit+step]}}
+              & BUS_WIDTH'({result, result} >> (step << (2 * digit)));
+        end
+      end
+      result = stage_result;
+    end
+    return result;
+  endfunction
+
   logic [       WORD_BIT_WIDTH-1:0] bit_offset;
+  logic [       WORD_BIT_WIDTH-1:0] bit_offset_inverse;
+  logic [      4*OFFSET_DIGITS-1:0] offset_select;
   logic [       POSITION_WIDTH-1:0] word_offset;
   logic [            BUS_WIDTH-1:0] wrap;
-  logic [            BUS_WIDTH-1:0] head;
+  logic [            BUS_WIDTH-1:0] stay;
 
   logic [          SLICE_WORDS-1:0] slice_word;
   logic [          SLICE_WORDS-1:1] slice_later;
   logic [          SLICE_WORDS-1:0] slice_take;
+  logic                             slice_keep;
 
   logic                             active_seen;
   logic                             busy_seen;
@@ -93,11 +120,7 @@ module mlb_sn_scan
 
   logic                             tails_load;
   logic [            BUS_WIDTH-1:0] unload_bits;
-  logic [         WORD_BIT_WIDTH:0] slice_stop;
-  logic                             stop_wraps;
-  logic                             stop_word;
-  logic [       WORD_BIT_WIDTH-1:0] stop_bit;
-  logic                             unload_on;
+  logic                             unload_take;
   logic [            BUS_WIDTH-1:0] unload_mask;
 
   logic                             shift_clk;
@@ -118,12 +141,32 @@ module mlb_sn_scan
   // ==========================================================================
   // Slice position
   // ==========================================================================
-  assign bit_offset                  = cfg.slice_offset[WORD_BIT_WIDTH-1:0];
-  assign word_offset                 = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
+  // The bit offset is copied in both polarities and as one-hot selects of
+  // its 2-bit digits, so that the rotator and the word choices map to plain
+  // AND-OR cells, with no select inverted inside them. The offset changes
+  // only while the host is disabled, and the entry takes more than one
+  // cycle, so no copy is stale when it is used.
+  always_ff @(posedge clk) begin
+    bit_offset         <= cfg.slice_offset[WORD_BIT_WIDTH-1:0];
+    bit_offset_inverse <= ~cfg.slice_offset[WORD_BIT_WIDTH-1:0];
+  end
 
-  // slice bit j of a word group comes from the next word where wrap[j] is set
-  assign head                        = {BUS_WIDTH{1'b1}} << bit_offset;
-  assign wrap                        = ~reverse(head);
+  for (genvar digit = 0; digit < OFFSET_DIGITS; digit++) begin : g_digit
+    localparam int unsigned DIGIT_WIDTH = (2 * digit + 2 <= WORD_BIT_WIDTH) ? 2 : 1;
+
+    always_ff @(posedge clk) begin
+      offset_select[4*digit+:4] <= 4'(1) << cfg.slice_offset[2*digit+:DIGIT_WIDTH];
+    end
+  end
+
+  assign word_offset = cfg.slice_offset[SLICE_OFFSET_WIDTH-1:WORD_BIT_WIDTH];
+
+  // Slice bit j of a word group comes from the next word where wrap[j] is
+  // set and from its own word where stay[j] is set.
+  for (genvar j = 0; j < BUS_WIDTH; j++) begin : g_wrap
+    assign wrap[j] = at_least(bit_offset, BUS_WIDTH - j);
+    assign stay[j] = at_least(bit_offset_inverse, j);
+  end
 
   // The offset bits above the word offset are zero, because a slice outside
   // the payload is refused. Later slice words follow the first through a
@@ -203,14 +246,14 @@ module mlb_sn_scan
   // ==========================================================================
   // Slice extraction
   // ==========================================================================
-  // An expected bit is folded with its tail on arrival and the care bit
-  // masks the result, so a COMPARE slice needs two channel-wide registers.
-  // The core clock is stopped from the reload to the slice's own shift
-  // pulse, so core_scan_out holds the loaded tails while the slice arrives.
-  // A scan-in or expected bit that comes from the next word also loads from
-  // its own word first. The later load overwrites it before it is used, and
-  // no care bit arrives in between, so a plain OR replaces the word select.
+  // Both slice registers clear with the header and then take every bit from
+  // its own word only, so a bit ORs into a zero and needs no hold mux. An
+  // expected bit is folded with its tail on arrival and the care bit, which
+  // never arrives before it, masks the result. The core clock is stopped
+  // from the reload to the slice's own shift pulse, so core_scan_out holds
+  // the loaded tails while the slice arrives.
   assign slice_take  = {SLICE_WORDS{word_take}} & slice_word;
+  assign slice_keep  = !link.start;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     localparam int unsigned SCAN_IN_BIT = c;
@@ -221,18 +264,18 @@ module mlb_sn_scan
     logic expect_hit;
     logic care_hit;
 
-    assign scan_in_hit = slice_take[SCAN_IN_BIT/BUS_WIDTH]
+    assign scan_in_hit = (stay[SCAN_IN_BIT%BUS_WIDTH] && slice_take[SCAN_IN_BIT/BUS_WIDTH])
         || (wrap[SCAN_IN_BIT%BUS_WIDTH] && slice_take[SCAN_IN_BIT/BUS_WIDTH+1]);
-    assign expect_hit = slice_take[EXPECT_BIT/BUS_WIDTH]
+    assign expect_hit = (stay[EXPECT_BIT%BUS_WIDTH] && slice_take[EXPECT_BIT/BUS_WIDTH])
         || (wrap[EXPECT_BIT%BUS_WIDTH] && slice_take[EXPECT_BIT/BUS_WIDTH+1]);
-    assign care_hit = wrap[CARE_BIT%BUS_WIDTH] ?
-        slice_take[CARE_BIT/BUS_WIDTH+1] : slice_take[CARE_BIT/BUS_WIDTH];
+    assign care_hit = (stay[CARE_BIT%BUS_WIDTH] && slice_take[CARE_BIT/BUS_WIDTH])
+        || (wrap[CARE_BIT%BUS_WIDTH] && slice_take[CARE_BIT/BUS_WIDTH+1]);
 
-    assign scan_in_next[c] = scan_in_hit ? word_rotated[SCAN_IN_BIT%BUS_WIDTH] : scan_in_slice[c];
-    assign expect_next[c] = expect_hit ?
-        (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ core_scan_out[c]) : fail_slice[c];
-    assign fail_next[c] = care_hit ?
-        (expect_next[c] && word_rotated[CARE_BIT%BUS_WIDTH]) : expect_next[c];
+    assign scan_in_next[c] = (slice_keep && scan_in_slice[c])
+        || (scan_in_hit && word_rotated[SCAN_IN_BIT%BUS_WIDTH]);
+    assign expect_next[c] = (slice_keep && fail_slice[c])
+        || (expect_hit && (word_rotated[EXPECT_BIT%BUS_WIDTH] ^ core_scan_out[c]));
+    assign fail_next[c] = expect_next[c] && (word_rotated[CARE_BIT%BUS_WIDTH] || !care_hit);
   end
 
   always_ff @(posedge clk) begin
@@ -269,11 +312,13 @@ module mlb_sn_scan
     logic                 held_clk;
     logic [BUS_WIDTH-1:0] held;
 
+    // Outside a load the word passes only while it is taken, which is the
+    // only time the rotated word is used.
     always_comb begin
       rotate_in = link.word;
-      if (tails_load) begin
-        rotate_in[BUS_WIDTH-1-:NUM_CHANNELS] =
-            reverse(BUS_WIDTH'(core_scan_out)) [BUS_WIDTH-1-:NUM_CHANNELS];
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        rotate_in[BUS_WIDTH-1-c] = (tails_load && core_scan_out[c])
+            || (word_take && link.word[BUS_WIDTH-1-c]);
       end
     end
 
@@ -323,7 +368,7 @@ module mlb_sn_scan
 
     assign chunk_previous = chunk_current - 1'b1;
     assign tails_joined   = (wrap & tails_slots[chunk_previous*BUS_WIDTH+:BUS_WIDTH])
-        | (~wrap & tails_slots[chunk_current*BUS_WIDTH+:BUS_WIDTH]);
+        | (stay & tails_slots[chunk_current*BUS_WIDTH+:BUS_WIDTH]);
     assign bits_next = rotate_down(tails_joined, '0 - bit_offset);
 
     mlb_clock_gate u_tails_gate (
@@ -341,19 +386,28 @@ module mlb_sn_scan
     end
   end
 
-  assign word_rotated = rotate_down(rotate_in, bit_offset);
+  assign word_rotated = rotate_by_digits(rotate_in, offset_select);
 
-  // mask of the word at the link input
-  assign slice_stop = (WORD_BIT_WIDTH + 1)'(bit_offset) + (WORD_BIT_WIDTH + 1)'(STOP_BIT);
-  assign stop_wraps = slice_stop[WORD_BIT_WIDTH];
-  assign stop_bit = slice_stop[WORD_BIT_WIDTH-1:0];
-  assign unload_on = word_take && (cfg.mode == MODE_UNLOAD)
-      && ((slice_word[STOP_WORD:0] != '0) || (stop_wraps && slice_word[STOP_WORD+1]));
-  assign stop_word = stop_wraps ? slice_word[STOP_WORD+1] : slice_word[STOP_WORD];
+  // Mask of the word at the link input. Bit b of slice word k is an unload
+  // bit when it lies in the N payload bits from the offset.
+  assign unload_take  = word_take && (cfg.mode == MODE_UNLOAD);
 
-  assign unload_mask = {BUS_WIDTH{unload_on}}
-      & (first_word ? head : '1)
-      & (stop_word ? ({BUS_WIDTH{1'b1}} >> ~stop_bit >> 1) : '1);
+  for (genvar b = 0; b < BUS_WIDTH; b++) begin : g_mask
+    logic [UNLOAD_WORDS-1:0] under;
+
+    for (genvar k = 0; k < UNLOAD_WORDS; k++) begin : g_word
+      localparam int POSITION = k * BUS_WIDTH + b;
+
+      logic from_offset;
+      logic before_end;
+
+      assign from_offset = at_least(bit_offset_inverse, BUS_WIDTH - 1 - POSITION);
+      assign before_end  = at_least(bit_offset, POSITION - NUM_CHANNELS + 1);
+      assign under[k]    = slice_word[k] && from_offset && before_end;
+    end
+
+    assign unload_mask[b] = unload_take && (under != '0);
+  end
 
   assign link.unload_bits = unload_bits;
   assign link.unload_mask = unload_mask;
@@ -362,12 +416,12 @@ module mlb_sn_scan
   // Counters and first-fail record
   // ==========================================================================
   // The slice's results count one edge after its last word, at edge L + 1.
-  // The fail register holds its value until the next slice, which the
-  // spacing rule keeps at least three cycles away.
+  // The fail register holds its value until the next SCAN header clears it,
+  // at edge L + 1 at the earliest.
   // The pulse sequence of a shift starts the cycle after done, so the first
   // busy cycle is the count cycle.
-  assign failing = (cfg.mode == MODE_COMPARE) && (fail_slice != '0);
-  assign counted = occ.busy && !busy_seen;
+  assign failing          = (cfg.mode == MODE_COMPARE) && (fail_slice != '0);
+  assign counted          = occ.busy && !busy_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
