@@ -267,9 +267,8 @@ reduced. ``scripts/pnr.sh`` cleans ``build/pnr``, runs the flow's ``finish`` tar
 at most four cores and then runs its own sign-off script on the result
 through the flow's ``run`` target. ``scripts/netlist_sim.sh`` then simulates
 the synthesized netlist. The make target fails if any check below fails or
-if a report is missing. The flow of ``make pnr`` finished in 55 min on four
-cores of a machine shared with other builds, 42 min of it in detailed
-routing.
+if a report is missing. The flow of ``make pnr`` finished in 14 min on four
+cores, 10 min of it in detailed routing.
 
 The floorplan and placement settings are listed below. Other layout
 settings are the flow's defaults for ASAP7.
@@ -300,9 +299,9 @@ Check                           Result     Limit      Status
 signal nets routed              all        all        pass
 router DRC violations           0          0          pass
 worst setup slack, WC           0.0 ps     0 ps       pass
-worst hold slack, WC            21.9 ps    0 ps       pass
+worst hold slack, WC            20.7 ps    0 ps       pass
 worst setup slack, BC           0.0 ps     0 ps       pass
-worst hold slack, BC            5.5 ps     0 ps       pass
+worst hold slack, BC            10.8 ps    0 ps       pass
 max-slew violations, WC         0          0          pass
 max-capacitance violations, WC  0          0          pass
 max-fanout violations, WC       0          0          pass
@@ -324,11 +323,11 @@ negative.
 =========================================  =========  =========
 Figure                                     WC         BC
 =========================================  =========  =========
-worst setup slack, flops and output ports  392.9 ps   859.7 ps
-largest latch time borrow                  118.2 ps   53.8 ps
+worst setup slack, flops and output ports  444.0 ps   885.5 ps
+largest latch time borrow                  120.6 ps   55.3 ps
 borrow allowed by the WRCK high phase      10,014 ps  10,000 ps
-worst slew, limit 320 ps                   199.2 ps   112.2 ps
-worst capacitance, pin limit 23.0 fF       11.8 fF    11.8 fF
+worst slew, limit 320 ps                   201.6 ps   109.9 ps
+worst capacitance, pin limit 23.0 fF       11.6 fF    11.6 fF
 largest fanout, limit 32                   32         32
 =========================================  =========  =========
 
@@ -342,9 +341,9 @@ the fanout section when no fanout limit is set, or a row that does not
 parse fails the run.
 
 The worst setup path at flops and ports is the APB read from PENABLE to
-PRDATA[13] through the register decode of mlb_regs, as after synthesis. The
+PRDATA[17] through the register decode of mlb_regs, as after synthesis. The
 tightest hold path at BC runs from the core clock gate's enable flop in
-mlb_occ to the enable pin of the gate, whose clock arrives about 86 ps
+mlb_occ to the enable pin of the gate, whose clock arrives about 70 ps
 later at the end of the clk tree.
 The resizer repairs hold against global-route parasitics, so
 ``syn/flow.mk``, which ``syn/config.mk`` includes, gives it a hold margin
@@ -360,54 +359,54 @@ the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          3,809            4,388
-utilization                    44.9 %           49.3 %
-cell area                                       730.7 um2
+cells                          3,800            4,364
+utilization                    44.9 %           49.0 %
+cell area                                       726.9 um2
 core                                            38.7 x 38.3 um
-wire length                                     16,092 um
+wire length                                     15,960 um
 =============================  ===============  ===============
 
-The placed design contains 3,459 cells of the synthesized netlist, 160
-input and 146 output buffers inserted at placement and 44 buffers of the
-fanout and slew repair. Clock-tree synthesis and routing add the 579 cells
+The placed design contains 3,452 cells of the synthesized netlist, 160
+input and 146 output buffers inserted at placement and 42 buffers of the
+fanout and slew repair. Clock-tree synthesis and routing add the 564 cells
 listed below, as counted on ``6_final.odb`` of ``make pnr``. The hold buffer
 counts are those of the resizer's own logs.
 
 =========================================  =====
 Cells added after placement                Count
 =========================================  =====
-clock-tree buffers                         99
-latency balancing delay buffers            16
-clock-tree dummy loads                     64
-hold buffers after clock-tree synthesis    382
-hold buffers after global routing          18
-total                                      579
+clock-tree buffers                         97
+latency balancing delay buffers            15
+clock-tree dummy loads                     61
+hold buffers after clock-tree synthesis    377
+hold buffers after global routing          14
+total                                      564
 =========================================  =====
 
 In the layout of ``make pnr`` each hold buffer was traced back through the
 other hold buffers and the input buffers to the port or cell that drives
-its path. The origins are listed below. Most of the buffers (229) sit on
+its path. The origins are listed below. Most of the buffers (225) sit on
 input paths, whose minimum input delay (62.5 ps on clk) is below the clock
 insertion delay at BC (about 120 ps). The rest start at internal logic, and
-124 of those 171 are on paths that end only at flops behind a clock gate
+123 of those 166 are on paths that end only at flops behind a clock gate
 (96 of them at the MISR), because the gated branches are later than the
 ungated ones. The core_scan_out paths also end at the MISR.
 
 =====================  ============
 Origin                 Hold buffers
 =====================  ============
-core_scan_out          109
-PWDATA                 66
+core_scan_out          98
+PWDATA                 72
 WPI                    16
 rst_n                  9
 core_reset_ack         9
+PADDR                  7
 quiesce_ack            6
-PADDR                  6
 PENABLE                3
 PSEL                   3
 PWRITE                 2
-internal logic         171
-total                  400
+internal logic         166
+total                  391
 =====================  ============
 
 Gate-level simulation

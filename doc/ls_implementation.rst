@@ -148,16 +148,17 @@ Layout
 Flow
 ----
 
-``make pnr-ls`` lays out the subsystem's default build whole
-(``rtl/mlb_ls.f``, no parameter overrides) with the stock OpenROAD flow,
-from the same ``syn/ls_config.mk`` and ``syn/ls_constraints.sdc`` as
-``make synth-ls``. It runs ``scripts/pnr.sh ls``, which cleans
-``build/pnr_ls``, runs the flow's ``finish`` target on at most four cores,
-or fewer when JOBS is lower, and then runs the sign-off script on the
-result through the flow's ``run`` target. ``scripts/netlist_sim.sh ls``
+``make pnr-ls``, which ``make pnr`` runs with the other blocks, lays out
+the subsystem's default build whole (``rtl/mlb_ls.f``, no parameter
+overrides) with the stock OpenROAD flow, from the same
+``syn/ls_config.mk`` and ``syn/ls_constraints.sdc`` as ``make synth-ls``.
+It runs ``scripts/pnr.sh ls``, which cleans ``build/pnr_ls``, runs the
+flow's ``finish`` target on at most four cores, or fewer when JOBS is
+lower, and then runs the sign-off script on the result through the flow's
+``run`` target. ``scripts/netlist_sim.sh ls``
 follows. ``scripts/pnr.sh ls --check-only`` repeats the checks on an
-existing layout. The flow took 31 minutes on four cores of a machine
-shared with other builds, most of it in detailed routing.
+existing layout. The flow of ``make pnr`` took 21 minutes on four cores,
+17 of them in detailed routing.
 
 The die is given outright, because the RAM macro is 42 um tall and a core
 sized from CORE_UTILIZATION would not hold it. The automatic macro placer
@@ -187,11 +188,12 @@ the SoC-side inputs. The flow's timing repair stops at 20 % of the
 instances in new buffers. ``syn/hold_repair.tcl`` gives the repair steps
 after the clock tree and after global routing an allowance of
 MLB_MAX_BUFFER_PERCENT instead, through the flow's PRE_CTS_TCL and
-PRE_GLOBAL_ROUTE_TCL hooks. In the layout of ``make pnr-ls`` the repair
-after the clock tree found 183 endpoints failing hold and added 597
-buffers to 3,197 instances (tap cells included), which is 18.7 % and
-within the default allowance as well. After routing no hold path fails at
-either corner (section 4.2).
+PRE_GLOBAL_ROUTE_TCL hooks. In the layout of ``make pnr`` the repair
+after the clock tree found 158 endpoints failing hold and added 577
+buffers to 3,182 instances (tap cells included), which is 18.1 % and
+within the default allowance as well. The repair after global routing
+added 17 more buffers to 3,759 instances. After routing no hold path fails
+at either corner (section 4.2).
 
 Sign-off checks
 ---------------
@@ -202,17 +204,17 @@ parasitics that OpenRCX extracted into ``6_final.spef``, propagates all
 clocks and checks setup, hold and the electrical limits at the slow (WC)
 and fast (BC) corners. The clock periods are read back from the final
 constraints, so a relaxed clock fails the run. The results of
-``make pnr-ls`` are given in the table.
+``make pnr`` are given in the table.
 
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              3,561       all        pass
+signal nets routed              3,537       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           696.5 ps    0 ps       pass
-worst hold slack, WC            23.0 ps     0 ps       pass
-worst setup slack, BC           767.9 ps    0 ps       pass
-worst hold slack, BC            2.3 ps      0 ps       pass
+worst setup slack, WC           687.4 ps    0 ps       pass
+worst hold slack, WC            26.3 ps     0 ps       pass
+worst setup slack, BC           760.9 ps    0 ps       pass
+worst hold slack, BC            1.0 ps      0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -224,27 +226,28 @@ unconstrained endpoints         none        none       pass
 ==============================  ==========  =========  ======
 
 The subsystem has no latch, so the worst setup slack over all endpoints is
-also that of flops and ports. Further figures of ``make pnr-ls`` are
+also that of flops and ports. Further figures of ``make pnr`` are
 listed below. Each worst value is that of the pin with the least slack.
 
 =====================================  =========  =========
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew                             179.8 ps   8.1 ps
+worst slew                             202.6 ps   7.8 ps
 slew limit of that pin                 320 ps     227 ps
-worst capacitance, pin limit 23.0 fF   4.4 fF     4.4 fF
+worst capacitance, pin limit 23.0 fF   3.2 fF     3.2 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
 ``main_clk`` and ``checker_clk`` are the only endpoints without a delay,
 as after synthesis, and the check ignores every port on which a clock is
-defined. The hold slack of 2.3 ps at BC is the smallest margin of the run.
+defined. The hold slack of 1.0 ps at BC is the smallest timing margin of
+the run.
 
 Cells and area
 --------------
 
-The figures below were measured by ``make pnr-ls``. Cell counts and
+The figures below were measured by ``make pnr``. Cell counts and
 areas exclude tap, filler and decap cells and include the RAM macro
 (351.1 um2 by its LEF outline), and utilization is the cell area over the
 core area.
@@ -252,18 +255,18 @@ core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          2,535            3,338
-utilization                    39.5 %           44.5 %
-cell area                      784.0 um2        882.1 um2
+cells                          2,520            3,314
+utilization                    39.5 %           44.4 %
+cell area                      783.3 um2        880.4 um2
 core                           39.9 x 49.7 um   39.9 x 49.7 um
 die                            44 x 54 um       44 x 54 um
-wire length                                     13,032 um
+wire length                                     12,954 um
 =============================  ===============  ===============
 
 Placement removes the 171 buffers of the synthesized netlist and adds 251
-input and 252 output buffers. Clock-tree synthesis and routing add 803
-cells to the placed netlist: 603 hold buffers (597 at clock-tree synthesis
-and 6 after global routing, as the flow's own logs count them), 127 clock
+input and 252 output buffers. Clock-tree synthesis and routing add 794
+cells to the placed netlist: 594 hold buffers (577 at clock-tree synthesis
+and 17 after global routing, as the flow's own logs count them), 127 clock
 buffers, 60 dummy clock loads and 13 delay buffers that balance the
 latency of clk. Each hold buffer of ``6_final.odb`` was traced back through
 other hold and input buffers to the port or cell that drives it, as listed
@@ -272,12 +275,12 @@ below.
 =======================  ============
 Origin                   Hold buffers
 =======================  ============
-soc_in                   421
-pwdata                   118
-rst_n                    6
-recovery_ack             2
-flops and gates inside   56
-Total                    603
+soc_in                   428
+pwdata                   115
+rst_n                    5
+recovery_ack             1
+flops and gates inside   45
+Total                    594
 =======================  ============
 
 The SoC-side inputs carry a minimum delay of 2 % (62.5 ps) from clk at the
@@ -301,7 +304,7 @@ answers recovery_req after three cycles, and models both cores as
 scan-testable cores of 8 chains of 512 flops that follow the core
 requirements of the subsystem datasheet. Its expected values are the
 datasheet's reset values, cycle counts and register contents, and the
-restored state comes from the core model. The results of ``make pnr-ls``
+restored state comes from the core model. The results of ``make pnr``
 are listed below.
 
 =======================  ======  ====================================================

@@ -131,14 +131,14 @@ named in the last column.
 | Mutants | all killed or proved equivalent | 31 killed, 1 equivalent, of 32 rows that plant | make mutants |
 | Formal proofs (capture pulses, wrapper transparency) | all proved | 3 unbounded proofs and 2 covers pass | make formal |
 | Layout, default build: nets routed, router DRC | all routed, 0 | all routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 199 ps against 320 ps) | make pnr |
-| Worst setup slack at flops and ports, WC and BC, after routing | 0 or more | +393 / +860 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +21.9 / +5.5 ps | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 202 ps against 320 ps) | make pnr |
+| Worst setup slack at flops and ports, WC and BC, after routing | 0 or more | +444 / +886 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +20.7 / +10.8 ps | make pnr |
 | Synthesized netlist from X in Icarus, one top-level run | control outputs known, run passes | both pass | make pnr |
 
 Over all endpoints the setup slack after routing is 0.0 ps at both
 corners. That figure is the time borrowed by the boundary update latches
-(118 ps at WC of their 10 ns high phase), which open at the WRCK edge that
+(121 ps at WC of their 10 ns high phase), which open at the WRCK edge that
 launches the shift stage. The implementation datasheet gives the details.
 
 ### Release 1.0
@@ -463,11 +463,11 @@ row says otherwise.
 | Area, default build, hierarchical, against the plan's unit budgets | 2,580 cells | 2,357 cells. mlb_ls_cmp 417 against 350, mlb_ls_seq 484 against 450 and mlb_ls_scan 351 against 350 are over, the other four within | make synth |
 | Area, NUM_CHAINS = 0, flat | none | 1,398 cells | make synth |
 | Worst setup slack, clk at 320 MHz, slow corner, after synthesis, both builds | 0 or more | +852.9 ps, register to register +2,280 ps or more | make synth |
-| Layout, default build: nets routed, router DRC | all routed, 0 | all 3,561 routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 180 ps against 320 ps) | make pnr |
-| Worst setup slack, WC and BC, after routing | 0 or more | +696.5 / +767.9 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +23.0 / +2.3 ps | make pnr |
-| Hold buffers | no target | 603, of them 421 on soc_in and 118 on pwdata | make pnr |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all 3,537 routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 203 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +687.4 / +760.9 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +26.3 / +1.0 ps | make pnr |
+| Hold buffers | no target | 594, of them 428 on soc_in and 115 on pwdata | make pnr |
 | Synthesized netlist from X in Icarus, reset, checkpoint, rollback and fatal | control outputs known, run passes | both pass | make pnr |
 | Added latency on main_in and on soc_out while the pair runs, six builds | 0 cycles | 0 and 0 | make test |
 | Main core's first differing output to SAFE_OUT and fault_event | at most DELAY + 2 | DELAY + 2 (3, 4 and 5 cycles at DELAY 1, 2 and 3) | make test |
@@ -489,7 +489,7 @@ The subsystem is not released. The items below are open.
 | Item | Reason |
 |---|---|
 | Three units over their area budgets | mlb_ls_cmp (417 cells against 350), mlb_ls_seq (484 against 450) and mlb_ls_scan (351 against 350). The total is within the plan's budget and limit. In mlb_ls_cmp each output bit still takes a flop and two gates for the hold register and the output gate, because ASAP7 has no multiplexer cell. A version with the hold register on a gated clock measured 419 cells, saved nothing and added a gated-clock register, so it was not applied. |
-| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 210 ps of clock insertion to the flops that capture them. The layout needs 603 hold buffers, 539 of them on soc_in and pwdata, close to the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +2.3 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
+| Hold buffers on the SoC-side inputs | The SoC-side inputs carry the shared minimum input delay of 2 % (62.5 ps) from clk at the port, against about 210 ps of clock insertion to the flops that capture them. The layout needs 594 hold buffers, 543 of them on soc_in and pwdata, close to the flow's default repair allowance of 20 % of the instances, so `syn/ls_config.mk` raises the allowance to 40 %. The hold slack at BC is +1.0 ps. A minimum input delay that includes the SoC's own clock latency would remove most of these buffers. That is a constraint change and has not been made. |
 | Gated-clock registers in an event-driven simulation | Several rarely changing registers (configuration, counts, self-test result, stored CRC, packing buffer) are clocked through clock gates. An event-driven simulator without delays can sample their data one delta late in the RTL. Verilator runs them correctly, the synthesized netlist passes its Icarus tests, and no Icarus run of the RTL has been made. |
 | A core that never acknowledges the quiesce request | A checkpoint waits in CKPT_QUIESCE until the acknowledge, a mismatch or rst_n, with EVENTS.CKPT_LATE set after QUIESCE_TIMEOUT. The datasheet asks the core to answer every request. |
 | Mutant row 10 waived | Removing the start clear of two scan-path counters changes no port, because the sequencer starts a shift only after the previous one's decision cycle or a reset. eqy cannot prove it, because it compares from states the sequencer never reaches. |
