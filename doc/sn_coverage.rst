@@ -79,18 +79,18 @@ passed, and none is listed as a known failure.
 File                  Lines           Line     Branches        Branch
 ====================  ==============  =======  ==============  ========
 mlb_clock_gate.sv       3 / 3         100 %      2 / 2         100 %
-mlb_mbist_bira.sv     204 / 204       100 %     56 / 56        100 %
+mlb_mbist_bira.sv     203 / 203       100 %     54 / 54        100 %
 mlb_mbist_collar.sv     6 / 6         100 %      8 / 8         100 %
 mlb_mbist_repair.sv    16 / 16        100 %      0 / 0         n/a
-mlb_mbist_seq.sv      153 / 153       100 %     62 / 62        100 %
+mlb_mbist_seq.sv      144 / 144       100 %     58 / 58        100 %
 mlb_reset_sync.sv       3 / 3         100 %      0 / 0         n/a
 mlb_sn_bridge.sv       87 / 87        100 %     36 / 36        100 %
-mlb_sn_link.sv         70 / 70        100 %     38 / 38        100 %
-mlb_sn_occ.sv          40 / 40        100 %     16 / 16        100 %
-mlb_sn_regs.sv        214 / 214       100 %     78 / 78        100 %
-mlb_sn_scan.sv        113 / 113       100 %     44 / 44        100 %
+mlb_sn_link.sv         60 / 60        100 %     18 / 18        100 %
+mlb_sn_occ.sv          15 / 15        100 %      8 / 8         100 %
+mlb_sn_regs.sv        215 / 215       100 %     71 / 71        100 %
+mlb_sn_scan.sv        124 / 124       100 %     28 / 28        100 %
 mlb_sync.sv             7 / 7         100 %      2 / 2         100 %
-Total                 916 / 916       100 %    342 / 342       100 %
+Total                 883 / 883       100 %    285 / 285       100 %
 ====================  ==============  =======  ==============  ========
 
 Continuous assignments carry no line point, so the top level, the
@@ -106,15 +106,16 @@ function. Verilator instruments the function body, but the function is
 called only to compute a localparam at elaboration, so the point can never
 be hit in simulation. The excluded functions are listed below.
 
-====================  ============  =========================================
-File                  Lines         Function
-====================  ============  =========================================
-mlb_mbist_bira.sv     56, 58        ``ones()``, bit count of a spare order
-mlb_mbist_bira.sv     64, 66, 67    ``count_orders()``, for ``ORDERS``
-mlb_mbist_bira.sv     77, 80, 81    ``build_orders()``, for ``SPARE_ORDERS``
-mlb_mbist_seq.sv      39, 40        ``odd_bits()``, for ``ODD_BITS``
-mlb_sn_regs.sv        69            ``word_range()``, for the register map
-====================  ============  =========================================
+====================  ==================  ===========================================
+File                  Lines               Function
+====================  ==================  ===========================================
+mlb_mbist_bira.sv     57, 59              ``ones()``, bit count of a spare order
+mlb_mbist_bira.sv     65, 67, 68          ``count_orders()``, for ``ORDERS``
+mlb_mbist_bira.sv     78, 81, 82          ``build_orders()``, for ``SPARE_ORDERS``
+mlb_mbist_seq.sv      38, 39              ``odd_bits()``, for ``ODD_BITS``
+mlb_sn_regs.sv        68                  ``word_range()``, for the register map
+mlb_sn_regs.sv        119, 121, 122, 123  ``excess_table()``, for ``EXCESS``
+====================  ==================  ===========================================
 
 Line numbers of an entry must be updated when the RTL above them moves. A
 stale entry fails the run rather than excluding some other line.
@@ -148,16 +149,17 @@ Addressing and framing      broadcast WRITE and READ, WRITE and READ     21 (sho
 Refused accesses            one point per refusal rule of the register   1 (SCAN_CTRL,
                             map, SCAN_CTRL and COMMAND, and a READ of    MBIST_CTRL and
                             an unmapped address (22 points)              MARCHk during a
-                                                                         run)
-Commands and meets          ABORT of a run and of the scan host, ABORT   1 (each meet)
-                            in the exit of a run, W1C write and READ
-                            meeting a stray repair_update, a disable
+                                                                         run, repair
+                                                                         shift)
+Commands and meets          ABORT of a run and of the scan host, ABORT   1 (W1C write and
+                            in the exit of a run, W1C write and READ     READ meeting an
+                            meeting a stray repair_update, a disable     update)
                             during a pulse sequence
-Handshake sequencer         every state, entry and exit for scan, BIST   1 (abandoned at
+Handshake sequencer         every state, entry and exit for scan, BIST   1 (update before
                             and APPLY, abandoned entry (also at the      the acknowledge,
-                            edge quiesce_ack is seen), release with      update before the
-                            repair_wait (also with the update before     acknowledge,
-                            the acknowledge), rst_n in mid-scan and in   rst_n in mid-run)
+                            edge quiesce_ack is seen), release with      rst_n in mid-run)
+                            repair_wait (also with the update before
+                            the acknowledge), rst_n in mid-scan and in
                             mid-run
 repair_update and verdicts  update taken in the release and in an exit,  2 (update meeting
                             stray update, update meeting a repair        a repair write)
@@ -170,10 +172,10 @@ Scan host                   UNLOAD and COMPARE slices, unaligned slice,  4 (rst_
                             overrun, SCAN while disabled, shift pulse,
                             capture at SETTLE 1 to 6, rst_n in a
                             capture
-March engine                every result code, next memory, repair       1 (ABORT with the
-                            found, ABORT with the start, in the test     start and when
-                            and the verify pass, in the analysis, at     the repair is
-                            the decision and when the repair is found,   found)
+March engine                every result code, next memory, repair       1 (ABORT when the
+                            found, ABORT with the start, in the test     repair is found)
+                            and the verify pass, in the analysis, at
+                            the decision and when the repair is found,
                             every background, six-operation and eighth
                             element, read latency 2, fail count
                             saturated, functional request passed and
@@ -212,8 +214,9 @@ Each checks its result against the model or a rule of the datasheet.
   reaches, and into its analysis, pass-start and element states, which only
   the mbist unit bench reached before.
 
-The measured run took 10 minutes on eight cores shared with other jobs,
-builds included, and an earlier run took 13 minutes on two cores. A run with
+The measured run took 11 minutes on five job slots of a machine shared
+with other jobs, builds included, and an earlier run took 13 minutes on
+two cores. A run with
 ``--all`` on the node's first implementation took 38 minutes on eight cores
 and gave the same figures as the default run of that time. It was not
 repeated on the current RTL.

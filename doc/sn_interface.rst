@@ -228,8 +228,9 @@ Framing
 
 The bus carries ``sn_valid``, ``sn_sop`` and ``sn_data``. Only words with
 valid high count, and idle words (valid low) may appear anywhere, also
-inside a packet. ``sn_sop`` is meaningful only with valid high and marks the
-first header word of a packet. A packet's length is fixed by its header.
+inside a packet. ``sn_sop`` and ``sn_data`` are meaningful only with valid
+high, and ``sn_sop`` marks the first header word of a packet. In an idle
+cycle a node drives no defined word on ``sn_out_data``. A packet's length is fixed by its header.
 
 A new start of packet before the previous packet is complete makes that
 packet short. A node drops a short packet: it commits no register write,

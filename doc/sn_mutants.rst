@@ -54,6 +54,17 @@ analysis and the repair registers were made smaller (rows 20, 21, 25 and
 the logic lines of the same unit and class that no row uses yet (rows 31
 to 34). The table therefore holds 30 rows that plant.
 
+Where a later rework moved the job of a row's line to another line, the
+row was edited in place to plant the same fault on the line that now does
+that job, and no row was drawn again. Row 32 was drawn in the collar's
+read compare, which moved into the March engine, so it now plants its
+fault in ``mlb_mbist_seq`` and the collar has no active row. Row 14 follows
+the scan host's expected-bit compare, and row 24 follows the analysis'
+highest failing bit, which is now derived from OR reductions of the
+failing bits. Rows 26 and 27 were drawn on two lines that cleared the best
+column index, which became one line, so they now plant the same fault and
+differ only in their test.
+
 A unit bench is named wherever one covers the line, because its build is
 several times faster than the network's. Row 20 runs in the network
 testbench, since the March engine's unit bench reads the first-fail bits
@@ -128,7 +139,7 @@ Id   Unit              Class    Operator          Test                          
 29   mlb_mbist_repair  control  drop_term         test_repair_chain               killed      mlb_mbist_repair_chk
 30   mlb_mbist_repair  data     const_fill        test_repair_registers           gone        line removed
 31   mlb_mbist_seq     data     drop_term         test_march_c_minus_backgrounds  equivalent  eqy
-32   mlb_mbist_collar  data     xor_to_or         test_stuck_at                   killed      mlb_mbist_collar_chk
+32   mlb_mbist_seq     data     xor_to_or         test_stuck_at                   killed      mlb_mbist_seq_chk   
 33   mlb_mbist_bira    data     const_fill        test_repair_stage_outcomes      killed      mlb_mbist_bira_chk
 34   mlb_mbist_repair  data     const_fill        test_absent_spare_ports_zero    killed      test
 ===  ================  =======  ================  ==============================  ==========  ====================
