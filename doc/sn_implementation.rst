@@ -94,34 +94,48 @@ that the flat build removes.
 ==========================  ======  =====  =====
 Unit                        Budget  Cells  Flops
 ==========================  ======  =====  =====
-mlb_sn_regs                 1,000   1,150  193
-mlb_mbist_bira              900     1,922  243
-mlb_mbist_seq               600     1,160  159
-mlb_mbist_collar, two       400     460    64
-mlb_sn_scan and mlb_sn_occ  400     877    132
-mlb_sn_link                 250     485    69
-mlb_mbist_repair            400     472    136
+mlb_sn_regs                 1,000   813    177
+mlb_mbist_bira              900     1,604  243
+mlb_mbist_seq               600     675    202
+mlb_mbist_collar, two       400     261    64
+mlb_sn_scan and mlb_sn_occ  400     707    146
+mlb_sn_link                 250     268    70
+mlb_mbist_repair            400     397    136
 Top level                   none    7      2
-Total                       3,950   6,533  998
+Total                       3,950   4,732  1,040
 ==========================  ======  =====  =====
 
-The flat default build has 5,746 cells (842 um2, 494 of them buffers),
-against the plan's limit of 5,000, so the node misses its area limit and
-``make synth-sn`` ends with an error after printing its tables. The other
-flat builds have 6,526 cells at 32 channels, 6,198 at a 32-bit bus and
-6,602 with the bridge, which alone takes 975 cells in the hierarchical
-build. No unit is within its budget.
+The flat default build has 4,617 cells (760 um2, 471 of them buffers),
+within the plan's limit of 5,000, and ``make synth-sn`` passes. The limit
+applies to the default build alone. The other flat builds have 5,388 cells
+at 32 channels, 4,814 at a 32-bit bus and 5,568 with the bridge, which
+alone takes 975 cells in the hierarchical build. The register file, the
+collars and the repair stages are within their budgets. The redundancy
+analysis, the March engine, the scan host and the link are over theirs.
 
-The units are built for area where the datasheet allows it. The collars
-compare without a register, the March engine keeps one record register,
-the repair stages share their load selects, the scan host rotates by the
-slice offset alone, and the analysis decodes the failing bits of a record
-in one tree. The largest excess is the redundancy analysis, whose
-eight-entry fail list with its parallel address and bit compares, record
-decode and best-allocation compare take most of its area. Two datasheet
+The units are built for area where the datasheet allows it. The March
+engine loads its element, operation and address counters through clock
+gates in place of a hold multiplexer on every bit. It registers the collar
+select and the flip of a compare a stage early, and counts the fails of the
+memory under test in one working register that clears at the start of each
+pass. The redundancy analysis decodes the failing bits of a record in one
+tree. Its highest failing bit is the lowest one XORed with the AND of two OR
+reductions over the bit indices, which holds while at most two bits fail,
+and a wider record takes a row. The scan host rotates a slice by the offset
+alone, in one AND-OR stage per 2-bit digit of the offset, driven by
+registered one-hot digit selects and by registered copies of the bit offset
+in both polarities. Its slice registers clear with the SCAN header and then
+take each bit from its own word only, so they need no hold multiplexer, and
+the unload mask is decoded from thresholds on the offset copies. The link
+keeps the WRITE data or the READ snapshot in one gated register per word.
+The first word loads from the output word, and the other words share its
+bus and READ terms. The collars compare without a register and the repair
+stages share their load selects. The largest excess is the redundancy
+analysis, whose eight-entry fail list with its parallel address and bit
+compares and best-allocation compare take most of its area. Two datasheet
 rules cost notable area. The tie-break on the lowest addresses needs the
 best-allocation register and its compare, and a slice at any bit offset
-needs a barrel rotator.
+needs a rotator.
 
 Timing
 ------
@@ -135,25 +149,24 @@ synthesis in picoseconds, from the flat builds, as measured by
 Build    Any path        Register to      sn_in_clk, register
                          register         to register
 =======  ==============  ===============  ====================
-default  +1,187          +2,069           none
-ch32     +1,187          +2,046           none
-bus32    +1,187          +2,106           none
-async    +490            +2,117           +726
+default  +1,182          +2,166           none
+ch32     +1,182          +2,154           none
+bus32    +1,182          +2,145           none
+async    +490            +2,138           +726
 =======  ==============  ===============  ====================
 
 The worst path of the builds without the bridge is the collar's two-input
-select from a functional memory input to the memory output (func_mem_en to
-mem_en, or func_mem_we to mem_we at a 32-bit bus), a pass-through that
-spends 60 % of the period in the port budgets. In the async build it runs
-from sn_in_sop into a FIFO memory entry, after an input delay of 375 ps.
-The worst register-to-register paths of clk are inside mlb_mbist_bira, from
-the record address to the fail list or its no-repair flag. In the
-hierarchical builds without the bridge the longest cross-unit chain runs
+select from func_mem_we to mem_we, a pass-through that spends 60 % of the
+period in the port budgets. In the async build it runs from sn_in_sop into
+a FIFO memory entry, after an input delay of 375 ps. The worst
+register-to-register paths of clk are inside mlb_mbist_bira, from a record
+address or a list entry to the fail list or its no-repair flag. In the
+hierarchical builds without the bridge the worst path across units runs
 from sn_in_sop through mlb_sn_link and mlb_sn_scan to the register file,
-with at least 1,289 ps to spare. Hold after synthesis with ideal clocks is
-at least +36.7 ps in the builds without the bridge. In the async build it is +10.9 ps, at the slow corner, from
-sn_in_rst_n to the bridge's reset_sample flop, whose minimum input delay is
-25 ps.
+with at least 1,303 ps to spare. Hold after synthesis with ideal clocks is
+at least +36.7 ps in the builds without the bridge. In the flat async build
+it is +10.9 ps, at the slow corner, from sn_in_rst_n to the bridge's
+reset_sample flop, whose minimum input delay is 25 ps.
 
 The bounded clock crossings are listed below with their worst endpoint,
 setup at the slow corner, as measured by ``make synth-sn``. Every path
@@ -165,7 +178,7 @@ Crossing                       Endpoints  Arrival  Slack    Arrival  Slack
                                           flat     flat     hier     hier
 =============================  =========  =======  =======  =======  =======
 write pointer to synchronizer  4          183.5    +1,047   141.2    +1,090
-read pointer to synchronizer   4          269.3    +962     139.1    +1,092
+read pointer to synchronizer   4          272.3    +959     139.1    +1,092
 FIFO memory to out_entry       18         332.5    +909     236.8    +994
 =============================  =========  =======  =======  =======  =======
 
@@ -182,7 +195,7 @@ Flow
 ``make pnr`` lays out the node's default build whole (``rtl/mlb_sn.f``, no
 parameter overrides) with the stock OpenROAD flow, from the same
 ``syn/sn_config.mk`` and ``syn/sn_constraints.sdc`` as ``make synth-sn``.
-At 6,439 cells after routing the node is far below 40,000, so it is never
+At 5,271 cells after routing the node is far below 40,000, so it is never
 split or reduced. The make target runs ``scripts/pnr.sh`` and then
 ``scripts/netlist_sim.sh`` for each block in ``BLOCKS``, the LBIST first,
 and ``make pnr BLOCKS=sn`` runs the node alone. ``scripts/pnr.sh sn``
@@ -190,7 +203,7 @@ cleans ``build/pnr_sn``, runs the flow's ``finish`` target on at most four
 cores and then runs its sign-off script on the result through the flow's
 ``run`` target. ``scripts/pnr.sh sn --check-only`` repeats the checks on
 an existing layout. ``make pnr BLOCKS=sn`` reported that the flow finished
-in 57 min on four cores of a machine shared with other builds.
+in 33 min on four cores.
 
 The floorplan and placement settings come from ``syn/flow.mk`` and are the
 LBIST's, as listed below. Other layout settings are the flow's defaults
@@ -221,12 +234,12 @@ is missing or does not parse also fails it. The results of
 ==============================  ==========  =========  ======
 Check                           Result      Limit      Status
 ==============================  ==========  =========  ======
-signal nets routed              6,566       all        pass
+signal nets routed              5,396       all        pass
 router DRC violations           0           0          pass
-worst setup slack, WC           891.0 ps    0 ps       pass
-worst hold slack, WC            23.2 ps     0 ps       pass
-worst setup slack, BC           1,199.1 ps  0 ps       pass
-worst hold slack, BC            11.6 ps     0 ps       pass
+worst setup slack, WC           1,144.5 ps  0 ps       pass
+worst hold slack, WC            26.6 ps     0 ps       pass
+worst setup slack, BC           1,202.1 ps  0 ps       pass
+worst hold slack, BC            7.0 ps      0 ps       pass
 max-slew violations, WC         0           0          pass
 max-capacitance violations, WC  0           0          pass
 max-fanout violations, WC       0           0          pass
@@ -246,8 +259,8 @@ below.
 Figure                                 WC         BC
 =====================================  =========  =========
 total negative slack, setup and hold   0 ps       0 ps
-worst slew, limit 320 ps               200.1 ps   92.1 ps
-worst capacitance, pin limit 23.0 fF   3.3 fF     3.4 fF
+worst slew, limit 320 ps               190.6 ps   94.8 ps
+worst capacitance, pin limit 23.0 fF   9.5 fF     9.5 fF
 largest fanout, limit 32               32         32
 =====================================  =========  =========
 
@@ -255,11 +268,14 @@ largest fanout, limit 32               32         32
 the check ignores it. The default build has no sinks on ``sn_in_clk``, which
 is defined so that ``sn_in_rst_n`` carries a delay.
 
-The worst setup path at WC runs from the March engine's element register
-(``g_mbist.u_seq.element[1]``) through 14 cells to ``mem_wdata[33]``,
-arriving at 1,296.5 ps against 2,187.5 ps required. The worst hold path at
-BC runs from ``u_occ.gate_enable`` through three hold buffers to the enable
-of the core clock gate, a clock-gating check.
+The worst setup path at WC is the collar's pass-through from
+``func_mem_wdata[35]`` to ``mem_wdata[35]``, through the input buffer, one
+AO21 cell and the output buffer, arriving at 1,043.0 ps against 2,187.5 ps
+required. The worst path between flops at WC runs from the register file's
+``u_regs.state[3]`` to a column stage of memory 1's repair register
+(``g_mem[1].g_col_stage.cols_q[6]``), with 1,781.7 ps to spare. The worst
+hold path at BC runs from ``u_occ.gate_enable`` through five hold buffers
+to the enable of the core clock gate, a clock-gating check.
 
 Cells and area
 --------------
@@ -271,40 +287,43 @@ over the core area.
 =============================  ===============  ===============
 Figure                         After placement  After routing
 =============================  ===============  ===============
-cells                          5,802            6,439
-utilization                    45.5 %           50.4 %
-cell area                      843.8 um2        934.4 um2
-core                           43.2 x 42.9 um   43.2 x 42.9 um
-wire length                                     25,128 um
+cells                          4,654            5,271
+utilization                    45.6 %           50.0 %
+cell area                      762.5 um2        836.4 um2
+core                           41.0 x 40.8 um   41.0 x 40.8 um
+wire length                                     23,471 um
 =============================  ===============  ===============
 
-Placement removes the 494 buffers of the synthesized netlist, inserts 191
-input and 255 output buffers at the ports, and adds 53 buffers on 30 nets
-to repair slew and fanout. Clock-tree synthesis and routing add 637 cells to
-the placed netlist, 418 of them hold buffers (362 at clock-tree synthesis
-and 56 after global routing, as the flow's own logs count them).
+Placement removes the 471 buffers of the synthesized netlist, inserts 191
+input and 255 output buffers at the ports, and keeps 59 buffers from the
+repair of slew and fanout during timing-driven placement. Clock-tree
+synthesis and routing add 617 cells to the placed netlist. Of these, 363
+are hold buffers (359 at clock-tree synthesis and 4 after global routing,
+as the flow's own logs count them) and 243 are clock-tree buffers and
+inverters.
 
-Each hold buffer of the final layout was traced back through other hold and
-input buffers to the port or cell that drives it. The origins are listed
-below.
+Each hold buffer in the final layout of ``make pnr BLOCKS=sn`` was traced
+back through other hold and input buffers to the port or cell that drives
+it. The origins are listed below.
 
 ===============================================  ============
 Origin                                           Hold buffers
 ===============================================  ============
-mem_rdata                                        187
-sn_in_data                                       67
-core_scan_out                                    48
-ten other input ports                            57
-logic cells and flops inside the node            59
-Total                                            418
+mem_rdata                                        128
+sn_in_data                                       90
+core_scan_out                                    22
+ten other input ports                            52
+logic cells inside the node                      66
+the u_occ.gate_enable flop                       5
+Total                                            363
 ===============================================  ============
 
-The other input ports are core_reset_ack (9), rst_n (8), quiesce_ack and
-repair_si (6 each), repair_update, repair_wait, sn_in_valid and sn_in_sop
-(5 each), and repair_shift and node_id (4 each). mem_rdata is timed from
-the fakeram's clock-to-output at both corners, while the memory's own clock
-latency is not modelled, so its hold buffers make up for the clock
-insertion to the collars' flops.
+The other input ports are core_reset_ack and rst_n (8 each), sn_in_sop
+(7), quiesce_ack and repair_si (6 each), node_id (5), repair_wait and
+sn_in_valid (4 each), and repair_shift and repair_update (2 each).
+mem_rdata is timed from the fakeram's clock-to-output at both corners,
+while the memory's own clock latency is not modelled, so its hold buffers
+make up for the clock insertion to the collars' flops.
 
 Gate-level simulation
 ---------------------
@@ -345,9 +364,10 @@ sn_out_data by sn_out_valid, core_scan_in by a core_clk pulse with
 core_scan_en high, and mem_addr and mem_wdata by mem_en, while
 func_mem_rdata is mem_rdata. In the reset test the data inputs
 (sn_in_sop, sn_in_data, core_scan_out, func_mem_addr, func_mem_wdata,
-mem_rdata and repair_si) stay X. sn_out_sop, sn_out_data, mem_addr,
-mem_wdata and func_mem_rdata then stay X too, because they pass those
-inputs on while their qualifiers are low.
+mem_rdata and repair_si) stay X. sn_out_sop, mem_addr, mem_wdata and
+func_mem_rdata then stay X too, because they pass those inputs on while
+their qualifiers are low. sn_out_data is known, because every term of
+the link's output word waits for a valid input word or a READ request.
 
 In the March run memory 0 has three stuck-at cells, two of them in bit 5,
 and memory 1 has none. The run reads REPAIRED and GOOD, with a spare row
