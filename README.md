@@ -98,7 +98,7 @@ EDT_EN = 1) from `syn/config.mk` and `syn/constraints.sdc`, and the scan
 network node (`rtl/mlb_sn.f`, default parameters) from `syn/sn_config.mk`
 and `syn/sn_constraints.sdc`, and the lockstep subsystem (`rtl/mlb_ls.f`,
 default parameters, with its RAM macro) from `syn/ls_config.mk` and
-`syn/ls_constraints.sdc`. At about 3,800, 5,900 and 2,500 placed cells all
+`syn/ls_constraints.sdc`. At about 3,800, 4,700 and 2,500 placed cells all
 are far below 40,000, so no block is reduced or split. It fails unless
 every signal net is routed, the router reports no DRC violation, and the
 routed design with extracted parasitics shows, at both the slow (WC) and
@@ -280,21 +280,21 @@ in the last column.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Node area, default build, flat | under 5,000 cells (plan limit) | 5,746 cells, missed | make synth-sn |
-| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 6,533 cells, no unit within its budget | make synth-sn |
-| Worst setup slack, clk at 320 MHz and sn_in_clk at 800 MHz, slow corner, after synthesis, four builds | 0 or more | +490 ps, register to register +726 ps or more | make synth-sn |
+| Node area, default build, flat and hierarchical | under 5,000 cells (plan limit) | 4,617 flat and 4,732 hierarchical | make synth-sn |
+| Node area, default build, hierarchical, against the plan's unit budgets | 3,950 cells | 4,732 cells. mlb_mbist_bira 1,604 against 900, mlb_mbist_seq 675 against 600, mlb_sn_scan with mlb_sn_occ 707 against 400 and mlb_sn_link 268 against 250 are over, the other three within | make synth-sn |
+| Worst setup slack, clk at 320 MHz and sn_in_clk at 800 MHz, slow corner, after synthesis, eight builds | 0 or more | +490 ps, register to register +726 ps or more | make synth-sn |
 | March C- on 1,024 words, first to last memory request | at most 10 x 1,024 + 32 cycles | 10,245 cycles | make BLOCKS=sn test |
 | Top-level runs from random initial state, 11 configurations | all pass | 211 of 211 | make BLOCKS=sn test |
-| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 46 + 43 + 33 pass, and one March engine test that needs two memories is skipped in the one-memory build | make BLOCKS=sn test |
-| Layout, default build: nets routed, router DRC | all routed, 0 | all 6,566 routed, 0 | make pnr |
-| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 200 ps against 320 ps) | make pnr |
-| Worst setup slack, WC and BC, after routing | 0 or more | +891 / +1,199 ps | make pnr |
-| Worst hold slack, WC and BC, after routing | 0 or more | +23.2 / +11.6 ps | make pnr |
-| Hold buffers, total and on mem_rdata | no target | 418 and 187 | make pnr |
+| Unit bench runs (March engine, analysis and repair, bridge) | all pass | 47 + 43 + 33 pass | make BLOCKS=sn test |
+| Layout, default build: nets routed, router DRC | all routed, 0 | all 5,396 routed, 0 | make pnr |
+| Max-slew, max-capacitance and max-fanout violations, WC and BC, after routing | 0 | 0, 0 and 0 at both corners (worst slew 191 ps against 320 ps) | make pnr |
+| Worst setup slack, WC and BC, after routing | 0 or more | +1,145 / +1,202 ps | make pnr |
+| Worst hold slack, WC and BC, after routing | 0 or more | +26.6 / +7.0 ps | make pnr |
+| Hold buffers, total and on mem_rdata | no target | 363 and 128 | make pnr |
 | Synthesized netlist from X in Icarus, reset and one packet and March run | control outputs known, run passes | both pass | make pnr |
 | Protocol model (Murphi, three size settings) | no error, under 5 minutes each | all pass, 61 to 105 s each | make model |
-| RTL line coverage (procedural lines) | at least 90 % | 100 % (916) | make BLOCKS=sn coverage |
-| RTL branch coverage | at least 90 % | 100 % (342) | make BLOCKS=sn coverage |
+| RTL line coverage (procedural lines) | at least 90 % | 100 % (883) | make BLOCKS=sn coverage |
+| RTL branch coverage | at least 90 % | 100 % (285) | make BLOCKS=sn coverage |
 | Test-plan cover points | all | 151 of 151 | make BLOCKS=sn coverage |
 | Formal proofs (short packets commit nothing, framing, capture pulses, shift spacing, bridge order and resets) | all proved | 4 unbounded proofs, 1 proof to 34 steps and 5 covers pass | make BLOCKS=sn formal |
 | Mutants (30 rows that plant, across the nine units) | all killed or proved equivalent | 28 killed, 2 proved equivalent | make BLOCKS=sn mutants |
@@ -335,18 +335,26 @@ the ID register still reads 0x00534E10.
   the release takes only an acknowledge of the request that it holds. A
   fuse controller therefore pulses repair_update in the release while
   core_reset_req is high (sections 4 and 10).
+- sn_out_data is defined only while sn_out_valid is high (section 5.1). In
+  an idle cycle it no longer repeats the idle input word, and shows zero or
+  the first word of a READ reply that is being loaded.
 - sn_in_clk runs at up to 800 MHz (section 11.1). The constraints time it
   at that rate and bound the bridge's pointer and FIFO read crossings by
   one period of the faster clock, in place of asynchronous clock groups.
 
 ### Known issues
 
-The area target is missed. The items below are open.
+No test fails and the plan's area limit is met, but four units are over
+their own budgets. The items below are open.
 
 | Item | Reason |
 |---|---|
-| Area over the plan's limit (5,746 cells flat against 5,000) | Two implementations. The second took 553 cells out of the first's 6,265 without a change at the ports. The redundancy analysis (1,922 cells against 900) and the March engine (1,160 against 600) remain the largest excesses, and the datasheet's features are all built. |
-| Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners, and 187 of the layout's 418 hold buffers sit on it. They serve the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
+| Four units over their area budgets | mlb_mbist_bira (1,604 cells against 900), mlb_mbist_seq (675 against 600), mlb_sn_scan with mlb_sn_occ (707 against 400) and mlb_sn_link (268 against 250), 4,732 in all against the budgets' 3,950. The analysis' fail-list compares, record decode, candidate sort and rank compare, and the scan host's 146 flops with its rotator, already exceed their budgets, and the datasheet's features are all built. |
+| Cell counts move between builds | ABC restructures the logic of every unit when any unit changes, so a unit's count can move by several tens of cells after an edit elsewhere. The hierarchical default build is 268 cells under the limit. |
+| Constant and duplicate port bits between units | Some unit outputs are constant in the default build or carry the same net as another output (for example scan_mode and the scan host's active flag, the top bit of each column index, the engine's memory select on two interfaces). Each such bit costs a buffer or tie cell in the hierarchical build, about 20 cells in all. |
+| The link relies on the scan host's unload mask | The link takes WRITE data words and forwards bus words through the inverse of the unload mask, so both rely on the scan host keeping the mask at zero outside SCAN payload words. The link's checker asserts this in simulation, and the link proof assumes it. |
+| Mutant rows 26 and 27 plant the same fault | Their two lines became one in an area rework, and they were moved in place rather than drawn again, so they differ only in their test. |
+| Hold buffers on mem_rdata | mem_rdata is timed from the fakeram's clock-to-output (218 ps) at both corners, and 128 of the layout's 363 hold buffers sit on it. They serve the slow corner, where the collars' clock insertion grows, because the memory's own clock latency is not modelled. |
 | A core that never acknowledges holds the node | A disable or ABORT waits for quiesce_ack, so the node leaves such an entry only at rst_n. The datasheet asks the core to answer every quiesce_req. |
 | sn_in_rst_n must be synchronous to sn_in_clk | The bridge samples it once to stop writing at the next edge, so that no packet is carried in part around a short reset. |
 | Bridge proof bounded for overlapping resets | The bridge's order, fill, packet and reset properties are proved without bound for resets of one side at a time, and to 34 steps with overlapping resets. Synchronizer skew is not modelled. The latency and reset bounds are measured at four clock ratios, not proven. |
