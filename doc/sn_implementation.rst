@@ -129,7 +129,8 @@ take each bit from its own word only, so they need no hold multiplexer, and
 the unload mask is decoded from thresholds on the offset copies. The link
 keeps the WRITE data or the READ snapshot in one gated register per word.
 The first word loads from the output word, and the other words share its
-bus and READ terms. The collars compare without a register and the repair
+bus and READ terms. The collars load their read data register at every
+edge without an enable, the March engine compares it, and the repair
 stages share their load selects. The largest excess is the redundancy
 analysis, whose eight-entry fail list with its parallel address and bit
 compares and best-allocation compare take most of its area. Two datasheet
